@@ -1,0 +1,40 @@
+# Pardalote-RFC build and check targets.
+
+BUILDS      := small large
+BUILD_DIR   ?= build
+JOBS        ?= 2
+VERILATOR   ?= verilator
+SLANG       ?= slang
+YOSYS       ?= yosys
+
+# README test command
+ci: lint elab test
+
+.PHONY: all ci lint elab test model formal mutants synth clean
+
+all: lint elab test
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f rtl/pdl_rfc_$*.f --top-module pdl_rfc_$*
+	$(SLANG) -q -f rtl/pdl_rfc_$*.f --top pdl_rfc_$*
+
+# ELABORATION CHECKS
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	mkdir -p $(BUILD_DIR)/elab
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -f rtl/pdl_rfc_$*.f --top pdl_rfc_$*; script syn/elab.ys"
+
+# TESTS
+test:
+	$(MAKE) -C dv test JOBS=$(JOBS)
+
+# PROTOCOL MODELS (outside CI)
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD_DIR)

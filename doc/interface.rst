@@ -1,0 +1,566 @@
+Pardalote-RFC interface specification
+======================================
+
+Pardalote-RFC stores decoded reference pictures in compressed form and returns
+4x4 blocks to motion compensation. Each block is kept as its minimum M and 16
+deltas of R bits. The blocks of a CTU row are packed into a bit stream in 4 KB
+pages of power-gated banks, and an address table holds every block's R, so a
+reader finds any block with one prefix sum. Reads go through a non-blocking
+cache of decompressed blocks and come back in request order per port.
+
+This document is what is seen at the ports and registers. It is written so that
+the block can be verified from it without reading the RTL. Where it and the RTL
+disagree, this document is right.
+
+Builds
+------
+
+Both builds are the same top module ``pdl_rfc`` with one of the two constant
+configurations of ``pdl_pkg`` (``CfgSmall``, ``CfgLarge``). The wrappers
+``pdl_rfc_small`` and ``pdl_rfc_large`` are the shipped tops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Small
+     - Large
+   * - Largest picture (luma)
+     - 1920x1088
+     - 3840x2176
+   * - Sample depth
+     - 8 bit
+     - 8 or 10 bit
+   * - Write contexts (NumCtx)
+     - 4
+     - 8
+   * - Read ports (NumPorts)
+     - 4
+     - 8
+   * - Banks (NumBanks)
+     - 28
+     - 32
+   * - Bank size
+     - 32,768 words (128 pages)
+     - 262,144 words (1,024 pages)
+   * - Bit offset within a bank (OffsetBits)
+     - 22
+     - 25
+   * - Cache lookup banks
+     - 2
+     - 4
+   * - Cache
+     - 4-way, 384 sets per lookup bank, 3,072 lines
+     - 4-way, 416 sets per lookup bank, 6,656 lines
+   * - MSHRs
+     - 8 per lookup bank
+     - 8 per lookup bank
+   * - Picture slots
+     - 16
+     - 16
+
+A word is 128 bits. A page is 256 words (32,768 bits). The run-ahead depth D
+used in the wake threshold is 16 words in both builds.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk_i`` (333 MHz), and one active-low asynchronous
+reset, ``rst_ni``. The APB port runs on the same clock, so there is no clock
+crossing inside the block.
+
+Reset clears all control state, lowers every bank power request at once (every
+bank's contents are lost) and frees every slot. No port accepts a transfer
+while ``rst_ni`` is low or in the first clock after it rises: ``wr_ready_o``,
+every ``rd_req_ready_o`` and ``pready_o`` are low, and no read response is
+valid. From the second clock edge after reset every port works normally. A
+bank whose power acknowledge is still high when reset ends is not handed out
+until its acknowledge has been seen low.
+
+Top-level ports
+---------------
+
+All ports are synchronous to ``clk_i``. N is NumPorts and B is NumBanks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``wr_valid_i``
+     - in
+     - 1
+     - write beat valid
+   * - ``wr_ready_o``
+     - out
+     - 1
+     - write beat accepted when valid and ready are both high
+   * - ``wr_beat_i``
+     - in
+     - ``pdl_wr_beat_t``
+     - write beat, see below
+   * - ``rd_req_valid_i``
+     - in
+     - N
+     - read request valid, per port
+   * - ``rd_req_ready_o``
+     - out
+     - N
+     - read request accepted, per port
+   * - ``rd_req_i``
+     - in
+     - N x ``pdl_rd_req_t``
+     - read request
+   * - ``rd_rsp_valid_o``
+     - out
+     - N
+     - read response valid
+   * - ``rd_rsp_ready_i``
+     - in
+     - N
+     - read response taken
+   * - ``rd_rsp_o``
+     - out
+     - N x ``pdl_rd_rsp_t``
+     - read response
+   * - ``bank_req_o``
+     - out
+     - B x ``pdl_bank_req_t``
+     - bank access (en, we, addr, wdata)
+   * - ``bank_rdata_i``
+     - in
+     - B x 128
+     - bank read data, two clocks after a read
+   * - ``bank_pwr_req_o``
+     - out
+     - B
+     - bank power request
+   * - ``bank_pwr_ack_i``
+     - in
+     - B
+     - bank power acknowledge
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``pwdata_i``, ``prdata_o``
+     - in, out
+     - 32 each
+     - APB4 data
+   * - ``pstrb_i``, ``pprot_i``
+     - in
+     - 4, 3
+     - APB4 strobes and protection
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1 each
+     - APB4 ready and error
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt, level, high while an enabled status bit is set
+
+Every valid/ready pair follows the usual rule: a transfer happens in a clock
+where both are high, the source holds its payload stable while valid is high
+and ready low, and the source never withdraws valid before the transfer.
+
+Write port
+----------
+
+Beat format
+~~~~~~~~~~~
+
+.. list-table:: ``pdl_wr_beat_t`` (fields from most to least significant)
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``commit``
+     - 1
+     - 0: a 4x4 block. 1: a commit closing the context's open CTU row
+   * - ``ctx``
+     - 3
+     - write context, below NumCtx
+   * - ``slot``
+     - 4
+     - picture slot
+   * - ``plane``
+     - 2
+     - 0 luma, 1 Cb, 2 Cr (ignored for a commit)
+   * - ``x``
+     - 10
+     - block column within its plane, in 4-sample units (ignored for a commit)
+   * - ``y``
+     - 10
+     - block row within its plane, or the CTU row for a commit
+   * - ``samples``
+     - 16 x 10
+     - samples in raster order within the block, sample 0 in the lowest 10 bits
+
+Sample bits at or above the configured bit depth are ignored. Only 4:2:0 is
+supported, so a chroma plane has half the luma width and height.
+
+Order of blocks
+~~~~~~~~~~~~~~~
+
+The picture is covered by a grid of CTUs of the configured size (16, 32 or
+64). The last CTU row and column can be partial. A CTU is split into 16x16 luma
+units taken in z-order. Each unit contributes its 16 luma blocks in z-order,
+then its 4 Cb blocks in z-order, then its 4 Cr blocks. These 24 blocks form
+one address group. The CTUs of a row are taken from left to right.
+
+A CTU row is written by one context and closed by a commit beat. A context
+with no open row accepts, as a row start, the first block of any uncommitted
+CTU row of any ALLOCATED slot. The first block of CTU row r is the luma block
+at x = 0, y = r * CTU / 4. Every later beat of the context must be the next
+position in the order that lies inside the picture, and the row is closed by a
+commit beat whose ``y`` is that row, once every block of the row inside the
+picture has been written. Several contexts write their rows in parallel and
+their beats can be interleaved in any way.
+
+Positions of the CTU grid outside the picture are never written. The block
+inserts a filler block (M = 0, R = 0, so BD bits of zero) for each of them.
+The fillers that follow a real block in the order are inserted immediately
+after it, before any later beat of any context is processed, and take pages by
+the same rule as real blocks. The fillers after the last real block of a row
+therefore come before its commit.
+
+Write errors
+~~~~~~~~~~~~
+
+A beat that breaks the rules is dropped and flagged. The context keeps its
+state and waits for the position it expected.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Flag
+   * - Beat or commit for a slot that is not ALLOCATED when it reaches the packer, including beats accepted before a release of their slot
+     - write slot error
+   * - Block at another position than the context's next one, row start for a committed row, block other than a row start for a context with no open row
+     - write order error
+   * - Commit before the row is complete, or with another row than the open one, or for a context with no open row
+     - write order error
+
+Compressed layout
+-----------------
+
+The layout below is produced bit for bit by the reference model.
+
+Block
+~~~~~
+
+M is the minimum of the 16 samples at the configured bit depth BD. R is 0
+when the maximum equals the minimum, otherwise the bit width of maximum minus
+minimum, so R is at most BD. A block is stored as M (BD bits) followed by the
+16 deltas (sample minus M) of R bits each, in sample order. Its size is
+BD + 16 R bits, from 8 to 170. Blocks over 128 bits are larger than the raw
+block and are stored this way all the same.
+
+Stream
+~~~~~~
+
+Every field is written least significant bit first. Bit 0 of a word is the
+first bit of the word. Each context packs its own row into consecutive words
+of its open page. A new row starts at the next word boundary of the context's
+open page.
+
+Pages
+~~~~~
+
+A context takes a new page from its picture's current bank before it places a
+block (real or filler) at bit position p of its open page when one of these
+holds:
+
+* the context has no open page,
+* its open page belongs to another slot,
+* p + size > 32,768.
+
+In the third case, when p < 32,768, the block is split. Its first
+32,768 - p bits end the old page and the rest starts at bit 0 of the new page.
+In every other case the block starts at bit 0 of the new page, and a context
+that moves to another picture abandons the rest of its open page. Pages are
+taken in the order the beats (and their fillers) are processed.
+
+The first bank of a picture holds the address table in pages 0 to T - 1 (T
+below), so its data pages start at page T. Each take gives the next page of
+the picture's current bank. When that bank is full, the next bank of the chain
+is used from page 0. Word w of page P is stored at bank word address
+P * 256 + w.
+
+Bit address
+~~~~~~~~~~~
+
+A bit address is 32 bits and chain-logical: the index of the bank within the
+picture's chain (at most 8 banks) times 2^OffsetBits, plus the bit offset
+within that bank (page * 32,768 + bit within the page). Upper bits are zero.
+Physical bank numbers never appear in stored data.
+
+Address table
+~~~~~~~~~~~~~
+
+With W CTUs across, H CTU rows, and G groups per CTU (1, 4 or 16 for CTU 16,
+32 or 64), each CTU row has W * G group words followed by one trailer word, so
+a row has RW = W * G + 1 table words. The table word of group (row, col, unit)
+is row * RW + col * G + unit, and the trailer of row r is r * RW + W * G. The
+table has H * RW words in T = ceil(H * RW / 256) pages, stored at word address
+equal to the table index in the first bank of the chain.
+
+.. list-table:: Address word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [31:0]
+     - bit address of the group's first block
+   * - [32+4j+3 : 32+4j]
+     - R of block j of the group, j = 0 to 23
+
+The address word is written after the group's 24th block. The trailer word is
+written at the commit: its bits [31:0] are the bit address just past the
+row's last block (real or filler) as it was placed, and its R fields are zero.
+When that block was split across two pages, this address is in the new page
+(the new page's start plus the bits placed there). Otherwise it is the last
+block's start address plus its size, so a block that ends exactly at a page
+end gives the end of that page.
+
+Block i of a group starts at i * BD + 16 * (R_0 + ... + R_(i-1)) bits after
+the group's start in the stream. A group is at most 4,080 bits, so it crosses
+at most one page boundary. Let o be the page offset of the group's start. Block
+i lies wholly in the group's first page when o + offset(i) + size(i) is at most
+32,768. Otherwise the stream continues at bit 0 of the page holding the
+successor word's address (the next group word, or the trailer), and a bit at
+distance d past the first page's end is at offset d of that page. A block
+occupies one to three words, which can be in two pages of two banks.
+
+Commit
+~~~~~~
+
+A commit beat pads the context's partial word with zeros to the word boundary
+and writes it (when it holds any bit of the row), and writes the trailer word.
+The row is reported committed only after every data and table write of the
+row has been issued to its bank. The next row of the context starts at a new
+word.
+
+Committed rows and watermark
+----------------------------
+
+Rows can be committed in any order. The block keeps one committed bit per CTU
+row per slot. The watermark of a slot is the number of leading CTU rows that
+are all committed. It advances over set bits by at most one row per clock
+after a commit. A picture is complete when its watermark equals H.
+
+Read ports
+----------
+
+.. list-table:: ``pdl_rd_req_t``
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``slot``
+     - 4
+     - picture slot
+   * - ``plane``
+     - 2
+     - 0 luma, 1 Cb, 2 Cr
+   * - ``x``, ``y``
+     - 10 each
+     - block column and row within the plane, in 4-sample units
+
+.. list-table:: ``pdl_rd_rsp_t``
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``err``
+     - 1
+     - 1 for an error response (samples are zero)
+   * - ``samples``
+     - 16 x 10
+     - samples in raster order, sample 0 in the lowest 10 bits, upper bits zero for 8-bit content
+
+Each port answers every accepted request exactly once, in the order the port
+accepted them, with up to 32 requests in flight. A response carries the
+samples last written at that position of that slot.
+
+A request is checked when it is accepted, and a port accepts a request only in
+the clock it can be checked:
+
+* A request for a slot that is not ALLOCATED, or for a block outside the
+  picture (x or y beyond the plane's size in blocks, or plane 3), is accepted
+  and answered with an error response in its place.
+* A request whose CTU row is at or beyond the slot's watermark is held: the
+  port keeps ``rd_req_ready_o`` low until the watermark passes the row. The
+  requests behind it on that port wait too. If the slot leaves ALLOCATED while
+  the request is held, it is then accepted and answered with an error
+  response.
+* Other requests are accepted while the port has fewer than 32 in flight.
+  A port with nothing in flight raises ready for a request only in the clock
+  its lookup bank takes it.
+
+A hit that is the oldest outstanding request of its port when accepted is
+answered within 8 clocks of its acceptance.
+
+Banks
+-----
+
+Access
+~~~~~~
+
+Each bank takes at most one access per clock on ``bank_req_o[b]``: en = 1 and
+we = 1 writes ``wdata`` at ``addr``, en = 1 and we = 0 reads ``addr`` and the
+bank returns the word on ``bank_rdata_i[b]`` exactly two clocks later. The
+small build uses address bits [14:0] and keeps the rest zero. The block
+accesses a bank only while its power request and acknowledge are both high.
+
+Power handshake
+~~~~~~~~~~~~~~~
+
+Each bank has a four-phase handshake. The block raises ``bank_pwr_req_o[b]``
+only while the acknowledge is low, and lowers it only after the acknowledge has
+risen. The bank raises the acknowledge when it is powered and its contents can
+be used, and lowers it after the request falls, once it is off. Contents are
+lost while a bank is off. A bank returns to the free pool only when its
+request and acknowledge are both low. Reset lowers every request at once, and
+a bank may still be raising or lowering its acknowledge when reset ends.
+
+Pool and chains
+~~~~~~~~~~~~~~~
+
+The block keeps a free pool and hands out the lowest-numbered free bank. A
+bank belongs to at most one picture. Each slot has a chain of up to 8 banks.
+Allocating a picture takes its first bank from the pool and raises its power
+request at once. Software must allocate a picture at least WAKE_LATENCY clocks
+before its first write.
+
+While a picture is written, when the free pages of its current bank fall to
+the wake threshold or below, the next bank is taken from the pool and powered,
+so it is awake when the current bank fills. The threshold in pages is
+
+   ceil((WAKE_LATENCY * FILL_RATE + D * 128) / 32,768) + NumCtx + 1
+
+with D = 16. It is shown in WAKE_THRESHOLD. When the threshold is not smaller
+than the data pages of a picture's first bank (bank pages minus T), or the
+sequence geometry is beyond the build, the configuration error is flagged and
+``wr_ready_o`` is held low until the configuration is corrected. No beat is
+lost.
+
+A page take whose bank has not acknowledged stalls the writer and counts one
+late wake. A page take that needs a bank while the pool is empty stalls the
+writer and flags pool empty. Writing resumes by itself when the bank wakes or
+a bank is freed. A bank taken ahead for a picture that completes without
+using it is powered down, once its acknowledge has risen, and returned to the
+pool.
+
+Registers
+---------
+
+.. include:: registers.rst
+
+Picture lifecycle
+-----------------
+
+A slot is FREE, ALLOCATED or RELEASING. ALLOC makes a FREE slot ALLOCATED with
+no committed rows and takes its first bank. RELEASE starts the release of an
+ALLOCATED slot, which proceeds in this order:
+
+1. The slot becomes RELEASING. Beats for the slot are dropped as write slot
+   errors from this clock on, including beats accepted earlier that are still
+   inside the block, and a page take of the slot waiting for a bank is
+   cancelled. Every context bound to the slot (open row or open page in it) is
+   cleared and then accepts a row start in any ALLOCATED slot. New reads of the
+   slot, and reads held at its watermark, get error responses in order.
+2. Reads of the slot accepted before the release complete normally. The
+   write, cache and locator units each report that they hold no work for the
+   slot.
+3. The cache and the address-word cache invalidate the slot's entries.
+4. The power manager waits until the bank queues of the chain are empty,
+   lowers each power request, waits for each acknowledge to fall, and returns
+   the banks to the pool.
+5. The slot becomes FREE, its RELEASED bit is set and IRQ_STATUS.RELEASED
+   rises.
+
+Several slots can be RELEASING at once. They finish in the order of their
+RELEASE commands.
+
+Errors and conditions
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+     - Flag and counter
+   * - Beat or commit for a slot that is not ALLOCATED
+     - dropped
+     - IRQ_STATUS.WR_SLOT_ERR, ERR_INFO
+   * - Beat out of order, beat for a committed row, early commit
+     - dropped
+     - IRQ_STATUS.WR_ORDER_ERR, ERR_INFO
+   * - Threshold too large, or geometry beyond the build
+     - write port held, nothing dropped
+     - IRQ_STATUS.CFG_ERR, GEOMETRY.CFG_ERR
+   * - No free bank when one is needed
+     - writer stalls
+     - IRQ_STATUS.POOL_EMPTY
+   * - Bank not awake at a page take
+     - writer stalls
+     - IRQ_STATUS.LATE_WAKE, CNT_LATE_WAKES
+   * - Read of a slot that is not ALLOCATED, or outside the picture
+     - error response in order
+     - IRQ_STATUS.RD_ERR, ERR_INFO
+   * - Read at or beyond the watermark
+     - held at its port
+     - CNT_HELD_CYCLES
+   * - APB: unmapped address, ALLOC of a slot that is not FREE, RELEASE of a slot that is not ALLOCATED, sequence change while a slot is not FREE
+     - PSLVERR, no effect
+     - none
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - A read request and RELEASE of its slot in the same clock
+     - The read is checked against the slot state before the APB write takes effect: it is accepted as a normal read and completes normally.
+   * - A read held at the watermark and the commit that passes its row
+     - The read is accepted once the watermark register has passed the row, one or more clocks after the commit.
+   * - Two ports asking for one block
+     - Both are answered with the block. Their lookups are served in either order, and one can merge into the other's miss.
+   * - A beat and RELEASE of its slot in the same clock
+     - The beat is accepted by the port and dropped as a write slot error.
+   * - A beat and a commit of another context for the same picture
+     - Order is free. Each context's layout depends only on the order the beats were accepted.
+   * - Page takes of two contexts in the same picture
+     - Served in beat order. Fillers of a block are served before any later beat.
+   * - ALLOC and a beat for that slot in the same clock
+     - The beat sees the slot as it was before the APB write.
+   * - A write to CTRL.CACHE_EN during traffic
+     - Applies to requests accepted after the write. Lines stay valid.
+   * - Counter increment and CNT_CTRL clear in the same clock
+     - The clear wins.
+   * - An IRQ_STATUS write of one and a new event on that bit in the same clock
+     - The event wins and the bit stays set.

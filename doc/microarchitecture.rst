@@ -1,0 +1,84 @@
+Microarchitecture notes
+=======================
+
+These notes describe how the units of ``pdl_rfc`` divide the work and what
+passes between them. The ports and registers seen by a user are in the
+interface specification. Unit ports are fixed by the instances in
+``rtl/pdl_rfc.sv`` and the types in ``rtl/pdl_pkg.sv``.
+
+Units
+-----
+
+.. code-block:: text
+
+             write port                                    read ports
+                 |                                             |
+            +----v----+     +-----------+  page take   +-------v--------+
+            | pdl_cmp |---->| pdl_pack  |------------->| pdl_rc         |
+            +---------+     | per-ctx   |   pdl_pwr    | ingress, ROBs, |
+                            | state     |              | tags, data,    |
+                            +-----+-----+              | MSHRs          |
+                   data and table |                   +---+--------^---+
+                   word writes    |              miss     |        | refill
+                            +-----v----------------+  +---v----+ +-+--------+
+   APB --> pdl_regs         |       pdl_bsch       |<-| pdl_loc| | pdl_dcmp |
+   irq <-- table, counters, | per-bank queues,     |  | AW     | | gather,  |
+           watermarks       | drain mark, returns  |->| cache, |->| shift,   |
+                            +-----+----------------+  | resolve| | expand   |
+   pdl_pwr: pool, chains,         |                   +--------+ +----------+
+   thresholds, req/ack ---------->| bank interfaces
+
+Write path
+----------
+
+``pdl_cmp`` is a five-stage pipeline with one global stall: mask to the bit
+depth, min and max trees, range width and deltas, one delta layout per R, and
+placement of M and the deltas. Commit beats pass through it in order. Its
+``hold_i`` input closes the write port while the configuration error is set.
+
+``pdl_pack`` keeps every context's packing state in flops and runs one shared
+datapath. A sequencer expands each beat into the beat itself and the fillers
+that follow it, and decides page takes in that order. Page numbers come back
+from ``pdl_pwr`` through an in-order response queue, so several takes can be
+outstanding. Completed words leave through an output queue on two write lanes.
+
+Page takes
+~~~~~~~~~~
+
+``pdl_pack`` sends ``{slot, ctx}`` on ``take_valid_o``/``take_ready_i`` at most
+once per clock. ``pdl_pwr`` answers every take in request order on
+``take_rsp_valid_o`` with ``{cancel, chain, bank, page}``, at least one clock
+later and without backpressure. It holds back an answer while the page's bank
+is not awake (late wake) or while a bank is needed and the pool is empty. A
+take of a slot that is no longer ALLOCATED is answered at once with
+``cancel`` set, and the packer drops its beat.
+
+Bank scheduler
+--------------
+
+``pdl_bsch`` takes two write lanes from the packer, with one ready for both,
+and ``2 * NumLookupBanks`` read lanes. Read lanes 0 to L - 1 carry table reads
+of ``pdl_loc`` and lanes L to 2L - 1 carry data reads whose words go to the
+``pdl_dcmp`` lane of the same lookup bank. Each read lane has its own return
+lane, which takes at most one word per clock. Words of one lane can come back
+in any order across banks and carry the request's tag.
+
+Each bank issues at most one access per clock. Reads go first, oldest first,
+until the bank's write queue reaches the drain watermark, and then writes go
+first until it falls to the low mark. A write older than the age limit, or one
+of a context with a commit waiting, goes ahead of reads. ``ctx_wr_pending_o``
+tells the packer when a context has no write left to issue, which is when its
+commit may be reported.
+
+Release handshakes
+------------------
+
+``pdl_regs`` runs the release of one slot at a time, in command order. It
+waits for ``pdl_pack``, ``pdl_rc`` and ``pdl_loc`` to report the slot idle,
+then raises ``inval_valid_o`` with the slot and holds it until it has seen
+``inval_done`` from both ``pdl_rc`` and ``pdl_loc``. Each of them pulses its
+done exactly once per request, while ``inval_valid`` is high (the first clock
+is allowed, and both may answer in the same clock). ``inval_valid_o`` falls in
+the clock after the later done, and a new request starts no earlier than one
+clock later. The power manager then drains and powers down the chain and
+answers ``release_done``.

@@ -1,0 +1,6 @@
+`verilator_config
+// Package constants and helper functions serve both builds, so each build leaves some unread.
+lint_off -rule UNUSEDPARAM -file "*/pdl_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/pdl_pkg.sv"
+// The asynchronous reset also feeds the disable clause of the concurrent assertions.
+lint_off -rule SYNCASYNCNET

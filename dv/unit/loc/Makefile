@@ -1,0 +1,70 @@
+ROOT      ?= $(abspath ../../..)
+BUILD_DIR ?= $(ROOT)/build/locdcmp
+JOBS      ?= 2
+RAM_1R1W  ?= $(ROOT)/rtl/pdl_ram_1r1w.sv
+
+RTL = $(ROOT)/rtl/pdl_pkg.sv \
+      $(ROOT)/rtl/pdl_fifo.sv \
+      $(RAM_1R1W) \
+      $(ROOT)/rtl/pdl_loc_awc.sv \
+      $(ROOT)/rtl/pdl_loc_map.sv \
+      $(ROOT)/rtl/pdl_loc_lane.sv \
+      $(ROOT)/rtl/pdl_loc.sv \
+      $(ROOT)/rtl/pdl_dcmp_lane.sv \
+      $(ROOT)/rtl/pdl_dcmp.sv
+
+TB = $(CURDIR)/pdl_loc_tb_pkg.sv $(CURDIR)/tb_pdl_loc.sv
+
+# The testbench is built with the default warnings; the units are linted with -Wall under
+# lint. Width warnings are off because the testbench mixes int counters with sized fields.
+VFLAGS = --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
+         -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
+         --x-initial unique --x-assign unique \
+         -CFLAGS -O1 --top-module tb_pdl_loc $(CURDIR)/lint.vlt
+
+.PHONY: all lint test rate known clean
+
+all: lint test
+
+# The assertions' disable iff reads rst_ni synchronously (SYNCASYNCNET). The package
+# functions read a few fields of the configuration struct (UNUSEDSIGNAL in pdl_pkg), and the
+# RAM wrapper's address range assertion is constant for power-of-two depths (UNSIGNED).
+lint:
+	verilator --lint-only -Wall -Wno-SYNCASYNCNET $(ROOT)/rtl/lint/waivers.vlt \
+	  $(CURDIR)/lint.vlt $(RTL) --top-module pdl_loc
+	verilator --lint-only -Wall -Wno-SYNCASYNCNET $(ROOT)/rtl/lint/waivers.vlt \
+	  $(CURDIR)/lint.vlt $(RTL) --top-module pdl_dcmp
+	slang -q --top pdl_loc --top pdl_dcmp $(RTL)
+
+$(BUILD_DIR)/small/Vtb_pdl_loc: $(RTL) $(TB)
+	mkdir -p $(BUILD_DIR)/small
+	verilator $(VFLAGS) -GLargeBuild=0 --Mdir $(BUILD_DIR)/small $(RTL) $(TB)
+
+$(BUILD_DIR)/rate-%/Vtb_pdl_dcmp_rate: $(RTL) $(CURDIR)/pdl_loc_tb_pkg.sv $(CURDIR)/tb_pdl_dcmp_rate.sv
+	mkdir -p $(BUILD_DIR)/rate-$*
+	verilator $(subst tb_pdl_loc,tb_pdl_dcmp_rate,$(VFLAGS)) -GLargeBuild=$(if $(filter large,$*),1,0) \
+	  --Mdir $(BUILD_DIR)/rate-$* $(RTL) $(CURDIR)/pdl_loc_tb_pkg.sv $(CURDIR)/tb_pdl_dcmp_rate.sv
+
+$(BUILD_DIR)/large/Vtb_pdl_loc: $(RTL) $(TB)
+	mkdir -p $(BUILD_DIR)/large
+	verilator $(VFLAGS) -GLargeBuild=1 --Mdir $(BUILD_DIR)/large $(RTL) $(TB)
+
+# Each line of tests.list: name, build, seed, plusargs. Known issues are run by "known".
+test: $(BUILD_DIR)/small/Vtb_pdl_loc $(BUILD_DIR)/large/Vtb_pdl_loc rate
+	BUILD_DIR=$(BUILD_DIR) ./run_tests.sh tests.list
+
+# Decompressor rate, one block per clock per lane
+rate: $(BUILD_DIR)/rate-small/Vtb_pdl_dcmp_rate $(BUILD_DIR)/rate-large/Vtb_pdl_dcmp_rate
+	set -e; for b in small large; do \
+	  $(BUILD_DIR)/rate-$$b/Vtb_pdl_dcmp_rate +verilator+seed+5101 +verilator+rand+reset+2 \
+	    >$(BUILD_DIR)/rate-$$b.log 2>&1; \
+	  grep -q "^PASS tb_pdl_dcmp_rate" $(BUILD_DIR)/rate-$$b.log && echo "PASS rate-$$b" || \
+	    { echo "FAIL rate-$$b"; exit 1; }; \
+	done
+
+known: $(BUILD_DIR)/small/Vtb_pdl_loc $(BUILD_DIR)/large/Vtb_pdl_loc
+	BUILD_DIR=$(BUILD_DIR) ./run_tests.sh known.list
+
+clean:
+	rm -rf $(BUILD_DIR)/small $(BUILD_DIR)/large $(BUILD_DIR)/rate-small $(BUILD_DIR)/rate-large \
+	  $(BUILD_DIR)/*.log

@@ -1,0 +1,58 @@
+ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+VERILATOR ?= verilator
+JOBS      ?= 2
+VTOP      ?= $(ROOT)/build/vtop
+TOP_BUILDS ?= small large
+TEST_LISTS ?= top_tests.list rd_tests.list pwr_tests.list life_tests.list
+
+# The build's file list when there is one, else every unit in rtl/
+RTL_PKG   := $(ROOT)/rtl/pdl_pkg.sv
+RTL_UNITS := $(filter-out $(RTL_PKG),$(wildcard $(ROOT)/rtl/pdl_*.sv))
+RTL_FILES  = $(if $(wildcard $(ROOT)/rtl/pdl_rfc_$(1).f),-f rtl/pdl_rfc_$(1).f,$(RTL_PKG) $(RTL_UNITS))
+
+TB_SOURCES := \
+	$(ROOT)/dv/env/pdl_tb_build_pkg.sv \
+	$(ROOT)/dv/env/pdl_ref_pkg.sv \
+	$(ROOT)/dv/env/pdl_tb_if.sv \
+	$(ROOT)/dv/env/pdl_env_pkg.sv \
+	$(ROOT)/dv/tests/pdl_top_tests.sv \
+	$(ROOT)/dv/tb/pdl_tb.sv
+
+TB_DEPS := $(wildcard $(ROOT)/dv/env/*.sv $(ROOT)/dv/env/*.svh $(ROOT)/dv/tests/*.sv $(ROOT)/dv/tests/*.svh $(ROOT)/dv/tb/*.sv)
+
+VFLAGS := --binary -j $(JOBS) --top-module pdl_tb --timescale 1ns/1ps \
+	--x-assign unique --x-initial unique --assert \
+	-Wno-fatal -Wno-lint -Wno-style \
+	-I$(ROOT)/rtl -I$(ROOT)/dv/env -I$(ROOT)/dv/tests \
+	-CFLAGS -O2
+
+define_small :=
+define_large := +define+PDL_BUILD_LARGE
+
+size_small := 1920 1088
+size_large := 3840 2176
+
+.PHONY: top-build top-content top-test top-run
+
+top-build: $(foreach build,$(TOP_BUILDS),$(VTOP)/$(build)/Vpdl_tb)
+
+$(VTOP)/%/Vpdl_tb: $(RTL_PKG) $(RTL_UNITS) $(TB_DEPS)
+	mkdir -p $(VTOP)/$*
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(define_$*) -Mdir $(VTOP)/$*/obj -o ../Vpdl_tb \
+		$(call RTL_FILES,$*) $(TB_SOURCES) > $(VTOP)/$*/build.log 2>&1 || \
+		{ tail -40 $(VTOP)/$*/build.log; exit 1; }
+
+top-content: $(foreach build,$(TOP_BUILDS),$(VTOP)/content/$(build)/mandelbrot_10.yuv)
+
+$(VTOP)/content/%/mandelbrot_10.yuv: $(ROOT)/dv/scripts/gen_content.sh
+	$(ROOT)/dv/scripts/gen_content.sh $(VTOP)/content/$* $(size_$*)
+
+# Every test of the list on the chosen builds, two at a time
+top-test: top-build top-content
+	cat $(addprefix $(ROOT)/dv/tests/,$(TEST_LISTS)) > $(VTOP)/all_tests.list
+	$(ROOT)/dv/scripts/run_top_tests.sh $(VTOP)/all_tests.list $(VTOP) "$(TOP_BUILDS)" $(JOBS)
+
+# One test: make -f dv/tb.mk top-run BUILD=small TEST=wr_errors SEED=1 BUDGET=100000
+top-run: $(VTOP)/$(BUILD)/Vpdl_tb $(VTOP)/content/$(BUILD)/mandelbrot_10.yuv
+	$(VTOP)/$(BUILD)/Vpdl_tb +test=$(TEST) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+		+budget=$(BUDGET) +content=$(VTOP)/content/$(BUILD)

@@ -1,0 +1,13 @@
+  class pdl_life_tests extends pdl_pwr_tests;
+
+    function new(pdl_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      case (env.test_name)
+        default: super.run();
+      endcase
+    endtask
+  endclass
+

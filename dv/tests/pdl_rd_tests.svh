@@ -1,0 +1,13 @@
+  class pdl_rd_tests extends pdl_top_test;
+
+    function new(pdl_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      case (env.test_name)
+        default: super.run();
+      endcase
+    endtask
+  endclass
+

@@ -1,0 +1,255 @@
+// Compresses one 4x4 block per clock into its minimum and packed deltas.
+module pdl_cmp
+  import pdl_pkg::*;
+#(
+    parameter pdl_cfg_t Cfg = CfgSmall,
+    parameter type wr_beat_t = pdl_wr_beat_t,
+    parameter type cblk_t = pdl_cblk_t
+) (
+    input  logic     clk_i,
+    // Waived because the assertions' disable clause samples the reset.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic     rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic     bd10_i,
+    input  logic     hold_i,
+    input  logic     in_valid_i,
+    output logic     in_ready_o,
+    input  wr_beat_t in_beat_i,
+    output logic     beat_accepted_o,
+    output logic     out_valid_o,
+    input  logic     out_ready_i,
+    output cblk_t    out_blk_o
+);
+
+  localparam int unsigned NumStages = 5;
+  localparam int unsigned DeltaBits = BlockSamples * SampleW;  // 160
+  localparam int unsigned MaxR = SampleW;
+  localparam bit HasBd10 = (Cfg.MaxBitDepth > 8);
+
+  typedef logic [BlockSamples-1:0][SampleW-1:0] samples_t;
+
+  typedef struct packed {
+    logic             commit;
+    logic [CtxW-1:0]  ctx;
+    logic [SlotW-1:0] slot;
+    pdl_plane_e       plane;
+    logic [BlkXW-1:0] x;
+    logic [BlkYW-1:0] y;
+    logic             bd10;
+  } tag_t;
+
+  // PIPELINE CONTROL
+  logic                 run_q;
+  logic [NumStages-1:0] valid_q;
+  logic [NumStages-1:0] load;
+  logic                 accept;
+
+  always_comb begin
+    load[NumStages-1] = !valid_q[NumStages-1] || out_ready_i;
+    for (int s = NumStages - 2; s >= 0; s--) begin
+      load[s] = !valid_q[s] || load[s+1];
+    end
+  end
+
+  assign in_ready_o      = run_q && !hold_i && load[0];
+  assign accept          = in_valid_i && in_ready_o;
+  assign beat_accepted_o = accept;
+
+  // The write port stays closed in the first clock after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q   <= 1'b0;
+      valid_q <= '0;
+    end else begin
+      run_q <= 1'b1;
+      if (load[0]) begin
+        valid_q[0] <= accept;
+      end
+      for (int s = 1; s < NumStages; s++) begin
+        if (load[s]) begin
+          valid_q[s] <= valid_q[s-1];
+        end
+      end
+    end
+  end
+
+  // STAGE A: INPUT AND MASK
+  tag_t     tag_a_q;
+  samples_t samples_a_q;
+  logic     bd10_in;
+
+  assign bd10_in = HasBd10 && bd10_i;
+
+  always_ff @(posedge clk_i) begin
+    if (load[0] && accept) begin
+      tag_a_q <= '{
+          commit: in_beat_i.commit,
+          ctx: in_beat_i.ctx,
+          slot: in_beat_i.slot,
+          plane: in_beat_i.plane,
+          x: in_beat_i.x,
+          y: in_beat_i.y,
+          bd10: bd10_in
+      };
+      for (int i = 0; i < BlockSamples; i++) begin
+        samples_a_q[i] <= bd10_in ? in_beat_i.samples[i] : {2'b00, in_beat_i.samples[i][7:0]};
+      end
+    end
+  end
+
+  // STAGE B: MIN AND MAX TREES
+  logic     [SampleW-1:0] min_b;
+  logic     [SampleW-1:0] max_b;
+  tag_t                   tag_b_q;
+  samples_t               samples_b_q;
+  logic     [SampleW-1:0] min_b_q;
+  logic     [SampleW-1:0] max_b_q;
+
+  always_comb begin
+    logic [7:0][SampleW-1:0] min_l1, max_l1;
+    logic [3:0][SampleW-1:0] min_l2, max_l2;
+    logic [1:0][SampleW-1:0] min_l3, max_l3;
+    for (int i = 0; i < 8; i++) begin
+      min_l1[i] = (samples_a_q[2*i] < samples_a_q[2*i+1]) ? samples_a_q[2*i] : samples_a_q[2*i+1];
+      max_l1[i] = (samples_a_q[2*i] < samples_a_q[2*i+1]) ? samples_a_q[2*i+1] : samples_a_q[2*i];
+    end
+    for (int i = 0; i < 4; i++) begin
+      min_l2[i] = (min_l1[2*i] < min_l1[2*i+1]) ? min_l1[2*i] : min_l1[2*i+1];
+      max_l2[i] = (max_l1[2*i] > max_l1[2*i+1]) ? max_l1[2*i] : max_l1[2*i+1];
+    end
+    for (int i = 0; i < 2; i++) begin
+      min_l3[i] = (min_l2[2*i] < min_l2[2*i+1]) ? min_l2[2*i] : min_l2[2*i+1];
+      max_l3[i] = (max_l2[2*i] > max_l2[2*i+1]) ? max_l2[2*i] : max_l2[2*i+1];
+    end
+    min_b = (min_l3[0] < min_l3[1]) ? min_l3[0] : min_l3[1];
+    max_b = (max_l3[0] > max_l3[1]) ? max_l3[0] : max_l3[1];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load[1] && valid_q[0]) begin
+      tag_b_q     <= tag_a_q;
+      samples_b_q <= samples_a_q;
+      min_b_q     <= min_b;
+      max_b_q     <= max_b;
+    end
+  end
+
+  // STAGE C: RANGE WIDTH AND DELTAS
+  logic     [SampleW-1:0] range_c;
+  logic     [     RW-1:0] r_c;
+  samples_t               deltas_c;
+  tag_t                   tag_c_q;
+  samples_t               deltas_c_q;
+  logic     [SampleW-1:0] min_c_q;
+  logic     [     RW-1:0] r_c_q;
+
+  assign range_c = max_b_q - min_b_q;
+
+  always_comb begin
+    r_c = '0;
+    for (int b = 0; b < SampleW; b++) begin
+      if (range_c[b]) begin
+        r_c = RW'(b + 1);
+      end
+    end
+    for (int i = 0; i < BlockSamples; i++) begin
+      deltas_c[i] = samples_b_q[i] - min_b_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load[2] && valid_q[1]) begin
+      tag_c_q    <= tag_b_q;
+      deltas_c_q <= deltas_c;
+      min_c_q    <= min_b_q;
+      r_c_q      <= tag_b_q.commit ? '0 : r_c;
+    end
+  end
+
+  // STAGE D: DELTA LAYOUT PER R
+  logic [       MaxR:0][DeltaBits-1:0] layout_d;
+  logic [DeltaBits-1:0]                packed_d;
+  tag_t                                tag_d_q;
+  logic [DeltaBits-1:0]                packed_d_q;
+  logic [  SampleW-1:0]                min_d_q;
+  logic [       RW-1:0]                r_d_q;
+
+  always_comb begin
+    layout_d = '0;
+    for (int w = 1; w <= MaxR; w++) begin
+      for (int j = 0; j < BlockSamples; j++) begin
+        for (int k = 0; k < w; k++) begin
+          layout_d[w][j*w+k] = deltas_c_q[j][k];
+        end
+      end
+    end
+    packed_d = layout_d[r_c_q];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load[3] && valid_q[2]) begin
+      tag_d_q    <= tag_c_q;
+      packed_d_q <= tag_c_q.commit ? '0 : packed_d;
+      min_d_q    <= tag_c_q.commit ? '0 : min_c_q;
+      r_d_q      <= r_c_q;
+    end
+  end
+
+  // STAGE E: PLACE M AND DELTAS
+  logic  [MaxBlockBits-1:0] bits_e;
+  logic  [    BlkSizeW-1:0] size_e;
+  cblk_t                    blk_e_q;
+
+  always_comb begin
+    if (tag_d_q.bd10) begin
+      bits_e = {packed_d_q, min_d_q};
+    end else begin
+      bits_e = MaxBlockBits'({packed_d_q, min_d_q[7:0]});
+    end
+    size_e = BlkSizeW'(tag_d_q.bd10 ? 10 : 8) + {r_d_q, 4'b0000};
+    if (tag_d_q.commit) begin
+      size_e = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load[4] && valid_q[3]) begin
+      blk_e_q.commit <= tag_d_q.commit;
+      blk_e_q.ctx    <= tag_d_q.ctx;
+      blk_e_q.slot   <= tag_d_q.slot;
+      blk_e_q.plane  <= tag_d_q.plane;
+      blk_e_q.x      <= tag_d_q.x;
+      blk_e_q.y      <= tag_d_q.y;
+      blk_e_q.r      <= r_d_q;
+      blk_e_q.size   <= size_e;
+      blk_e_q.bits   <= bits_e;
+    end
+  end
+
+  assign out_valid_o = valid_q[NumStages-1];
+  assign out_blk_o   = blk_e_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_closed_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !in_ready_o);
+  a_hold_closes_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !in_ready_o);
+  a_out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_blk_o
+  ));
+  a_size_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o |-> out_blk_o.size <= BlkSizeW'(MaxBlockBits));
+  a_r_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o |-> out_blk_o.r <= RW'(HasBd10 ? 10 : 8));
+  a_bits_above_size_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o |-> (out_blk_o.bits >> out_blk_o.size) == '0);
+`endif
+
+endmodule

@@ -244,7 +244,11 @@ Write errors
 ~~~~~~~~~~~~
 
 A beat that breaks the rules is dropped and flagged. The context keeps its
-state and waits for the position it expected.
+state and waits for the position it expected. The error record (ERR_INFO and
+ERR_POS) holds the dropped beat's own slot, context, plane, x and y fields,
+also for a commit. A row counts as committed for the row-start check once its
+commit has been reported, that is once its committed bit is set. Writing one
+row from two contexts is not allowed and is not detected.
 
 .. list-table::
    :header-rows: 1
@@ -256,6 +260,8 @@ state and waits for the position it expected.
    * - Block at another position than the context's next one, row start for a committed row, block other than a row start for a context with no open row
      - write order error
    * - Commit before the row is complete, or with another row than the open one, or for a context with no open row
+     - write order error
+   * - Beat or commit with a context number at or above NumCtx (checked after the slot)
      - write order error
 
 Compressed layout
@@ -554,6 +560,8 @@ Where requests meet
      - The beat is accepted by the port and dropped as a write slot error.
    * - A beat and a commit of another context for the same picture
      - Order is free. Each context's layout depends only on the order the beats were accepted.
+   * - A row start for a row whose commit beat has been accepted but not yet reported
+     - Either outcome is allowed: the beat is accepted or dropped as a write order error. Software must not start a committed row.
    * - Page takes of two contexts in the same picture
      - Served in beat order. Fillers of a block are served before any later beat.
    * - ALLOC and a beat for that slot in the same clock

@@ -1,0 +1,26 @@
+ROOT  := $(abspath ../../..)
+BUILD := $(ROOT)/build/vpack/model
+VERILATOR ?= verilator
+SIM   := $(BUILD)/Vpdl_ref_selftest
+
+SOURCES := $(ROOT)/rtl/pdl_pkg.sv $(ROOT)/dv/env/pdl_ref_pkg.sv pdl_ref_selftest.sv
+
+.PHONY: build run run8 run10 clean
+
+build: $(SIM)
+
+$(SIM): $(SOURCES) $(ROOT)/dv/env/pdl_ref_model.sv
+	$(VERILATOR) --binary -j 2 --top-module pdl_ref_selftest -Wno-fatal -Wno-WIDTHTRUNC \
+	  -Wno-WIDTHEXPAND -I$(ROOT)/dv/env --Mdir $(BUILD) -o Vpdl_ref_selftest $(SOURCES)
+
+# Full pictures at both depths, about two minutes of one core each
+run: run8 run10
+
+run8: build
+	$(SIM) +seed=11 +depths=8
+
+run10: build
+	$(SIM) +seed=12 +depths=10
+
+clean:
+	rm -rf $(BUILD)

@@ -471,7 +471,7 @@ Picture table
      - Reset
      - Meaning
    * - PAGE
-     - 9:0
+     - 10:0
      - RO
      - from pdl_pwr
      - Next free page of the slot's current bank

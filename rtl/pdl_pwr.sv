@@ -51,7 +51,7 @@ module pdl_pwr
     output logic [SlotCount-1:0][ChainLen-1:0][BankW-1:0] chain_bank_o,
     output logic [SlotCount-1:0][    ChainW:0]            chain_len_o,
     output logic [SlotCount-1:0][  ChainW-1:0]            chain_cur_o,
-    output logic [SlotCount-1:0][   PageW-1:0]            next_page_o,
+    output logic [SlotCount-1:0][     PageW:0]            next_page_o,
 
     // Events
     output logic                  late_wake_o,
@@ -233,7 +233,8 @@ module pdl_pwr
   assign take_cancel = head_valid && !head_alloc;
   assign take_grant = head_valid && head_alloc && head_placed && head_awake;
   assign stall_late = head_valid && head_alloc && head_placed && !head_awake;
-  assign stall_pool = head_valid && head_alloc && !head_placed && (!pool_any || (head_len == MaxLen));
+  assign stall_pool = head_valid && head_alloc && !head_placed &&
+      (!pool_any || (head_len == MaxLen));
   assign take_pop = take_cancel || take_grant;
 
   // POOL PICK
@@ -477,7 +478,7 @@ module pdl_pwr
       chain_bank_o[s] = chain_q[s];
       chain_len_o[s]  = len_q[s];
       chain_cur_o[s]  = cur_q[s];
-      next_page_o[s]  = PageW'(page_q[s]);
+      next_page_o[s]  = (PageW + 1)'(page_q[s]);
     end
   end
 
@@ -538,7 +539,8 @@ module pdl_pwr
   a_rsp_after_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_rsp_valid_o |-> outstanding_q != '0);
   a_outstanding_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q <= OutstandingW'(TakeDepth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      outstanding_q <= OutstandingW'(TakeDepth));
   a_alloc_empty_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_valid_i |-> (len_q[alloc_slot_i] == '0) && !need_first_q[alloc_slot_i]);

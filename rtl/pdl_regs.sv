@@ -61,7 +61,7 @@ module pdl_regs
     input logic [NumSlots-1:0][ChainLen-1:0][BankW-1:0] chain_bank_i,
     input logic [NumSlots-1:0][    ChainW:0]            chain_len_i,
     input logic [NumSlots-1:0][  ChainW-1:0]            chain_cur_i,
-    input logic [NumSlots-1:0][   PageW-1:0]            next_page_i,
+    input logic [NumSlots-1:0][     PageW:0]            next_page_i,
 
     // Errors and events
     input logic                      wr_err_valid_i,

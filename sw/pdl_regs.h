@@ -169,6 +169,6 @@
 
 /* NEXT_PAGE */
 #define PDL_NEXT_PAGE_SHIFT      0u
-#define PDL_NEXT_PAGE_MASK       PDL_MASK(10u, 0u)
+#define PDL_NEXT_PAGE_MASK       PDL_MASK(11u, 0u)
 
 #endif

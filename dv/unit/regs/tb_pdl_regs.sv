@@ -134,7 +134,7 @@ module tb_pdl_regs;
   logic      [  NumSlots-1:0][ChainLen-1:0][BankW-1:0] chain_bank;
   logic      [  NumSlots-1:0][    ChainW:0]            chain_len;
   logic      [  NumSlots-1:0][  ChainW-1:0]            chain_cur;
-  logic      [  NumSlots-1:0][   PageW-1:0]            next_page;
+  logic      [  NumSlots-1:0][     PageW:0]            next_page;
   logic                                                wr_err_valid = 1'b0;
   pdl_err_t                                            wr_err = '0;
   logic                                                rd_err_valid = 1'b0;
@@ -548,7 +548,7 @@ module tb_pdl_regs;
     check(width_of(hdr("PDL_INFO_WATERMARK_MASK")) == RowW, "INFO watermark field");
     check(width_of(hdr("PDL_INFO_CHAIN_LEN_MASK")) == ChainW + 1, "INFO chain length field");
     check(width_of(hdr("PDL_INFO_CHAIN_CUR_MASK")) == ChainW, "INFO chain index field");
-    check(width_of(hdr("PDL_NEXT_PAGE_MASK")) == PageW, "NEXT_PAGE field");
+    check(width_of(hdr("PDL_NEXT_PAGE_MASK")) == PageW + 1, "NEXT_PAGE field");
     check(width_of(hdr("PDL_CMD_SLOT_MASK")) == SlotW, "command slot field");
     check(width_of(hdr("PDL_ERR_INFO_SLOT_MASK")) == SlotW, "ERR_INFO slot field");
     check(width_of(hdr("PDL_ERR_INFO_SOURCE_MASK")) == CtxW, "ERR_INFO source field");
@@ -1380,7 +1380,7 @@ module tb_pdl_regs;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       chain_len[slot] = (ChainW + 1)'($urandom_range(0, ChainLen));
       chain_cur[slot] = ChainW'($urandom);
-      next_page[slot] = PageW'($urandom);
+      next_page[slot] = (PageW + 1)'($urandom);
       for (int unsigned entry = 0; entry < ChainLen; entry++) begin
         chain_bank[slot][entry] = BankW'($urandom);
       end

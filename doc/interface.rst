@@ -489,10 +489,11 @@ A slot is FREE, ALLOCATED or RELEASING. ALLOC makes a FREE slot ALLOCATED with
 no committed rows and takes its first bank. RELEASE starts the release of an
 ALLOCATED slot, which proceeds in this order:
 
-1. The slot becomes RELEASING. Beats for the slot are dropped as write slot
-   errors from this clock on, including beats accepted earlier that are still
-   inside the block, and a page take of the slot waiting for a bank is
-   cancelled. Every context bound to the slot (open row or open page in it) is
+1. The slot becomes RELEASING. Beats of the slot that were accepted earlier
+   and are still inside the block are discarded, and a page take of the slot
+   waiting for a bank is cancelled. A discarded beat may or may not be
+   flagged as a write slot error, depending on how far it had gone. A beat
+   accepted after the release is always dropped as a write slot error. Every context bound to the slot (open row or open page in it) is
    cleared and then accepts a row start in any ALLOCATED slot. New reads of the
    slot, and reads held at its watermark, get error responses in order.
 2. Reads of the slot accepted before the release complete normally. The
@@ -557,15 +558,15 @@ Where requests meet
    * - Two ports asking for one block
      - Both are answered with the block. Their lookups are served in either order, and one can merge into the other's miss.
    * - A beat and RELEASE of its slot in the same clock
-     - The beat is accepted by the port and dropped as a write slot error.
+     - The beat is accepted by the port and discarded. It may or may not be flagged as a write slot error.
    * - A beat and a commit of another context for the same picture
      - Order is free. Each context's layout depends only on the order the beats were accepted.
    * - A row start for a row whose commit beat has been accepted but not yet reported
      - Either outcome is allowed: the beat is accepted or dropped as a write order error. Software must not start a committed row.
    * - Page takes of two contexts in the same picture
      - Served in beat order. Fillers of a block are served before any later beat.
-   * - ALLOC and a beat for that slot in the same clock
-     - The beat sees the slot as it was before the APB write.
+   * - ALLOC and a beat for that slot within a few clocks of each other
+     - The slot state is checked when the beat reaches the packer, up to six clocks after it was accepted, so the beat may be written or dropped as a write slot error. Software must allocate a picture before its first beat, and in any case the wake latency before it.
    * - A write to CTRL.CACHE_EN during traffic
      - Applies to requests accepted after the write. Lines stay valid.
    * - Counter increment and CNT_CTRL clear in the same clock

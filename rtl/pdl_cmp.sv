@@ -19,7 +19,12 @@ module pdl_cmp
     output logic     beat_accepted_o,
     output logic     out_valid_o,
     input  logic     out_ready_i,
-    output cblk_t    out_blk_o
+    output cblk_t    out_blk_o,
+
+    // Beats of a slot that leaves ALLOCATED are discarded here, so a release
+    // never waits behind a stalled packer. slot_busy_o covers the live ones.
+    input  logic [NumSlots-1:0] slot_alloc_i,
+    output logic [NumSlots-1:0] slot_busy_o
 );
 
   localparam int unsigned NumStages = 5;
@@ -40,10 +45,21 @@ module pdl_cmp
   } tag_t;
 
   // PIPELINE CONTROL
-  logic                 run_q;
-  logic [NumStages-1:0] valid_q;
-  logic [NumStages-1:0] load;
-  logic                 accept;
+  logic                            run_q;
+  logic [NumStages-1:0]            valid_q;
+  logic [NumStages-1:0]            load;
+  logic                            accept;
+  logic [NumStages-1:0]            live_q;  // the beat's slot was ALLOCATED while it was here
+  logic [NumStages-1:0]            kill;
+  logic [NumStages-1:0]            keep;
+  logic [NumStages-1:0][SlotW-1:0] stage_slot;
+
+  always_comb begin
+    for (int s = 0; s < NumStages; s++) begin
+      kill[s] = valid_q[s] && live_q[s] && !slot_alloc_i[stage_slot[s]];
+      keep[s] = valid_q[s] && !kill[s];
+    end
+  end
 
   always_comb begin
     load[NumStages-1] = !valid_q[NumStages-1] || out_ready_i;
@@ -61,14 +77,23 @@ module pdl_cmp
     if (!rst_ni) begin
       run_q   <= 1'b0;
       valid_q <= '0;
+      live_q  <= '0;
     end else begin
       run_q <= 1'b1;
       if (load[0]) begin
         valid_q[0] <= accept;
+        live_q[0]  <= slot_alloc_i[in_beat_i.slot];
+      end else begin
+        valid_q[0] <= keep[0];
+        live_q[0]  <= live_q[0] || slot_alloc_i[stage_slot[0]];
       end
       for (int s = 1; s < NumStages; s++) begin
         if (load[s]) begin
-          valid_q[s] <= valid_q[s-1];
+          valid_q[s] <= keep[s-1];
+          live_q[s]  <= live_q[s-1] || slot_alloc_i[stage_slot[s-1]];
+        end else begin
+          valid_q[s] <= keep[s];
+          live_q[s]  <= live_q[s] || slot_alloc_i[stage_slot[s]];
         end
       end
     end
@@ -228,7 +253,23 @@ module pdl_cmp
   end
 
   assign out_valid_o = valid_q[NumStages-1];
-  assign out_blk_o   = blk_e_q;
+  assign out_blk_o = blk_e_q;
+
+  // SLOT OCCUPANCY
+  assign stage_slot[0] = tag_a_q.slot;
+  assign stage_slot[1] = tag_b_q.slot;
+  assign stage_slot[2] = tag_c_q.slot;
+  assign stage_slot[3] = tag_d_q.slot;
+  assign stage_slot[4] = blk_e_q.slot;
+
+  always_comb begin
+    slot_busy_o = '0;
+    for (int s = 0; s < NumStages; s++) begin
+      if (valid_q[s] && live_q[s]) begin
+        slot_busy_o[stage_slot[s]] = 1'b1;
+      end
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -238,7 +279,7 @@ module pdl_cmp
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !in_ready_o);
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_valid_o && !out_ready_i && !kill[NumStages-1] |=> out_valid_o && $stable(
       out_blk_o
   ));
   a_size_bound :

@@ -46,6 +46,7 @@ module pdl_pack
     output logic     err_valid_o,
     output pdl_err_t err_o,
 
+    input  logic [NumSlots-1:0] upstream_busy_i,  // beats of the slot still inside pdl_cmp
     output logic [NumSlots-1:0] slot_idle_o
 );
 
@@ -618,7 +619,7 @@ module pdl_pack
         busy[commit_slot_q[c]] = 1'b1;
       end
     end
-    slot_idle_o = ~busy;
+    slot_idle_o = ~busy & ~upstream_busy_i;
   end
 
   // ASSERTIONS

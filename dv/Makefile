@@ -3,7 +3,7 @@
 ROOT := $(abspath ..)
 JOBS ?= 2
 
-.PHONY: test unit top model-selftest pack regs loc rc
+.PHONY: test unit top model-selftest pack regs loc rc cov
 
 test: unit top
 
@@ -26,3 +26,7 @@ rc:
 
 top:
 	$(MAKE) -C $(ROOT) -f dv/tb.mk top-test JOBS=$(JOBS)
+
+# Functional coverage of the top-level lists (not a CI gate yet)
+cov:
+	$(MAKE) -C $(ROOT) -f dv/cov.mk cov-report JOBS=$(JOBS)

@@ -493,7 +493,10 @@ ALLOCATED slot, which proceeds in this order:
    and are still inside the block are discarded, and a page take of the slot
    waiting for a bank is cancelled. A discarded beat may or may not be
    flagged as a write slot error, depending on how far it had gone. A beat
-   accepted after the release is always dropped as a write slot error. Every context bound to the slot (open row or open page in it) is
+   discarded before it reached the packer has no effect on its context, so a
+   row start of the released slot does not close the context's open page in
+   another slot. A beat accepted after the release is always dropped as a
+   write slot error. Every context bound to the slot (open row or open page in it) is
    cleared and then accepts a row start in any ALLOCATED slot. New reads of the
    slot, and reads held at its watermark, get error responses in order.
 2. Reads of the slot accepted before the release complete normally. The

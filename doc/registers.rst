@@ -667,7 +667,7 @@ Every counter is 32 bits wide, wraps, and adds its input once per clock.
      - Port-clocks with the head request held at the watermark
    * - CNT_BANK_ON_LO
      - 0x064
-     - Bank-on cycles (banks powered, summed every clock), bits 31:0
+     - Bank-on cycles: the number of banks whose power request is high, summed every clock, bits 31:0
    * - CNT_BANK_ON_HI
      - 0x068
      - Bits 63:32 of the bank-on count, as captured by the last read of CNT_BANK_ON_LO

@@ -25,7 +25,9 @@ class pdl_bank_model;
   power_e      state;
   int unsigned countdown;
   int unsigned wake_max;
+  int unsigned wake_min = 0;  // a test sets both for a fixed wake time
   int unsigned fall_max;
+  int unsigned fall_min = 0;  // a test sets both to hold a release at its last step
   bit          req_seen;
   bit          ack;
 
@@ -103,7 +105,7 @@ class pdl_bank_model;
       BankOff: begin
         if (req_now) begin
           state = BankWaking;
-          countdown = $urandom_range(wake_max, 0);
+          countdown = $urandom_range(wake_max, wake_min);
           power_cycles.push_back('{pdl_log::cycle, 0, 0, 0});
         end
       end
@@ -117,7 +119,7 @@ class pdl_bank_model;
         if (!req_now) begin
           power_cycles[$].request_fall = pdl_log::cycle;
           state = BankFalling;
-          countdown = $urandom_range(fall_max, 0);
+          countdown = $urandom_range(fall_max, fall_min);
         end
       end
       default: ;

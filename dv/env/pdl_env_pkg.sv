@@ -13,6 +13,7 @@ package pdl_env_pkg;
   `include "pdl_scoreboard.svh"
   `include "pdl_wr_driver.svh"
   `include "pdl_rd_driver.svh"
+  `include "pdl_pwr_monitor.svh"
   `include "pdl_env.svh"
 
 endpackage

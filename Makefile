@@ -32,9 +32,23 @@ elab-%:
 test:
 	$(MAKE) -C dv test JOBS=$(JOBS)
 
+# MUTANTS (the units listed in mutants/ci_units)
+mutants:
+	JOBS=$(JOBS) mutants/run.sh
+
+# FORMAL PROOFS AT SMALL SIZES
+formal:
+	$(MAKE) -C formal all JOBS=$(JOBS)
+
 # PROTOCOL MODELS (outside CI)
 model:
-	$(MAKE) -C model
+	$(MAKE) -C model model
+
+# SYNTHESIS AND TIMING, BOTH BUILDS (outside CI)
+synth: $(addprefix synth-,$(BUILDS))
+
+synth-%:
+	syn/synth.sh $*
 
 clean:
 	rm -rf $(BUILD_DIR)

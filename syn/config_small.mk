@@ -1,0 +1,3 @@
+export DESIGN_NAME = pdl_rfc_small
+
+include $(dir $(DESIGN_CONFIG))config_common.mk

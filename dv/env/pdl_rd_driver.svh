@@ -45,6 +45,14 @@ class pdl_rd_driver;
   int unsigned     probe_max = 0;
   int unsigned     hit_limit = 8;
 
+  // RELEASE ORDER
+  // A RELEASE takes effect at the edge that ends its APB access, and a read
+  // accepted at that same edge is still checked against the old state. The
+  // model release is therefore applied by step() between those acceptances
+  // and the next ones, whichever order the threads wake in.
+  int          release_slots[$];
+  realtime     release_time = 0;
+
   // BANK READ MONITOR
   bit              count_banks = 0;
   bit              table_bank[int unsigned];  // first chain bank of a read picture
@@ -85,6 +93,12 @@ class pdl_rd_driver;
     return request;
   endfunction
 
+  // Forgets every request, as a reset of the block does
+  function void flush();
+    foreach (pending[p]) pending[p].delete();
+    foreach (expected[p]) expected[p].delete();
+  endfunction
+
   function bit busy();
     for (int p = 0; p < int'(num_ports); p++) if (port_busy(p)) return 1;
     return 0;
@@ -97,6 +111,12 @@ class pdl_rd_driver;
   function int unsigned outstanding();
     int unsigned total = 0;
     for (int p = 0; p < int'(num_ports); p++) total += pending[p].size() + expected[p].size();
+    return total;
+  endfunction
+
+  function int unsigned in_flight();
+    int unsigned total = 0;
+    for (int p = 0; p < int'(num_ports); p++) total += expected[p].size();
     return total;
   endfunction
 
@@ -193,7 +213,19 @@ class pdl_rd_driver;
   // One falling edge: record what the rising edge transferred, then drive.
   // Responses go first, so a request accepted at the edge that took the last
   // response counts as its port's head.
+  // Called at the falling edge that follows the RELEASE access
+  function void release_later(int unsigned slot);
+    release_slots.push_back(slot);
+    release_time = $realtime;
+  endfunction
+
+  function void apply_releases();
+    foreach (release_slots[i]) model.release_slot(release_slots[i]);
+    release_slots.delete();
+  endfunction
+
   function void step();
+    if (release_slots.size() != 0 && $realtime > release_time) apply_releases();
     for (int p = 0; p < int'(num_ports); p++) begin
       if (vif.rsp_fire_q[p]) check_response(p);
       if (vif.req_fire_q[p]) begin
@@ -216,6 +248,7 @@ class pdl_rd_driver;
       if (vif.req_valid[p]) vif.req[p] = pending[p][0].request;
       vif.rsp_ready[p] = $urandom_range(99, 0) < rsp_ready_percent;
     end
+    if (release_slots.size() != 0) apply_releases();
     if (count_banks && bank_vif != null) count_bank_reads();
   endfunction
 

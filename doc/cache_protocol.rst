@@ -54,22 +54,29 @@ Refill, install and delivery
 ----------------------------
 
 A refill closes its MSHR in the clock it arrives, so no merge is taken after
-that clock. The refill waits in a queue of one entry per MSHR. It is installed
-in a clock in which L3 does not read the data SRAM and the delivery register is
-free or finishes its scan. The install sets valid, clears pending and writes
-the data, unless the slot has left ALLOCATED, in which case only pending is
-cleared. The same clock loads the delivery register.
+that clock. The refill waits in a queue of one entry per MSHR until the
+delivery register is free or finishes its scan. It is then loaded into the
+delivery register, and its line, when the MSHR has a way, is copied into the
+bank's install buffer of four lines. A refill with a way waits in the queue
+while the install buffer is full.
 
 The delivery scan looks for entries waiting on the MSHR in every port, one
 entry per port per clock, and pushes each into the bank's queue for that port.
 The MSHR is freed in the clock in which the scan finds no entry left after its
-own pushes.
+own pushes, so an MSHR is held for the delivery only and never waits for the
+data port.
 
-A refill that has lost four clocks to data reads takes a lookup slot: the
-grant is withheld for one clock, and the bubble reaches L3 three clocks later.
-The grant is not withheld again while that bubble is on its way. Clocks in
-which the delivery register is busy do not count, because a free data port
-would not help the install then.
+The oldest line of the install buffer is installed in a clock in which L3 does
+not read the data SRAM. The install sets valid, clears pending and writes the
+data, unless the slot has left ALLOCATED, in which case only pending is
+cleared. The way stays pending from allocation to install, whether or not its
+MSHR has already been freed. The slot of every line in the install buffer
+counts as busy for the slot idle report, so no line of a released picture can
+be installed after its invalidation walk.
+
+A line that has lost eight clocks to data reads takes a lookup slot: the grant
+is withheld for one clock, and the bubble reaches L3 three clocks later. The
+grant is not withheld again while that bubble is on its way.
 
 Bypasses, replays and stalls
 ----------------------------
@@ -83,7 +90,9 @@ invalidation walk.
   a refill arrives at the earliest one clock after the miss is queued.
 - A lookup that sees a pending way with its key and no open MSHR is marked
   retry in its entry and replayed. It is eligible again at once, as is a
-  request taken without a grant.
+  request taken without a grant. This covers a line whose MSHR is still
+  delivering and a line that waits in the install buffer after its MSHR was
+  freed.
 - A lookup that finds every MSHR busy is parked in its entry. It becomes
   eligible while its bank has a free MSHR. This is a level, never an event,
   because the park reaches the entry one clock after the decision.
@@ -113,27 +122,36 @@ Model          Size                                             States      Time
 rc_msg         2 ports, 2-entry reorder buffers, 1 set of 2     4,312,138   161 s
                ways, 2 MSHRs, 2 blocks, allocate and release
                of one slot, write queue of 1
-rc_pipe        one bank, 2 ports, 2-entry reorder buffers,      602,066     182 s
+rc_pipe        one bank, 2 ports, 2-entry reorder buffers,      673,529     372 s
                1 set of 2 ways, 2 MSHRs, 2 blocks, write queue
-               of 1, refill age limit 2
-rc_pipe_mshr1  rc_pipe with one MSHR, so that parking and the   457,592     72 s
+               of 1, install buffer of 1 line, install age
+               limit 2
+rc_pipe_mshr1  rc_pipe with one MSHR, so that parking and the   509,352     215 s
                wake on a free MSHR are reached
 ============== ================================================ =========== ========
+
+The rc_pipe figures are for the model with the install buffer, run on a
+machine shared with other jobs (load average near 25 on 8 cores). Both found
+no error, but rc_pipe ran past five minutes there, so the target failed and
+must be run again on an idle machine. rc_msg does not model the install
+buffer and was not changed, so its figure is the earlier one. Our run of it
+under the same load passed five minutes too.
 
 rc_msg treats each lookup as one atomic step, and a message that a state does
 not expect (a miss or refill for an MSHR that is not open, a write to an entry
 that does not wait for data) is an assertion failure. rc_pipe fires one rule
 per clock with every combination of port requests and refill arrival as
 inputs, and holds all tables of the bank: tag RAM, valid and pending flops,
-LRU, MSHRs, refill queue, delivery register, write queues with credits,
-reorder entries and the arbiter pointer.
+LRU, MSHRs, refill queue, delivery register, install buffer, write queues
+with credits, reorder entries and the arbiter pointer.
 
 Both models check:
 
 - data: a response carries the value of its own block, and in rc_msg of the
   picture generation in which it was accepted;
-- ownership: one line per block, a pending way has exactly one MSHR, one open
-  merging MSHR per block, a waiting entry points at a busy MSHR of its block;
+- ownership: one line per block, a pending way is waited for by exactly one
+  MSHR or one install buffer entry, one open merging MSHR per block, a waiting
+  entry points at a busy MSHR of its block;
 - order: responses leave in acceptance order with sequence numbers;
 - deadlock: from every reachable state a state with every reorder buffer empty
   can be reached (and in rc_msg a state in which the release has finished).
@@ -143,7 +161,7 @@ What the models leave out:
 - rc_msg never changes the cache enable. With the change included the run
   went past five minutes, so the cache-disabled path is not model-checked.
 - rc_pipe has one bank and no invalidation walk, release or cache enable
-  change. Watermark holds and error responses are not in either model,
+  change. Its install buffer holds one line, against four in the RTL. Watermark holds and error responses are not in either model,
   because they are decided at the port before any cache state is touched.
 - A set of three blocks in rc_pipe passed 4.4 million states without
   finishing in five minutes, so parking is reached only with one MSHR.
@@ -195,7 +213,13 @@ Engineering notes
 - The bank of a block is (x + (y << (log2(banks) / 2))) modulo the bank count,
   so horizontal and vertical neighbours use different banks.
 - The delivery register is reloaded in the clock its scan finishes, so a
-  bank can install one refill per clock when each has one waiting entry.
+  bank can deliver one refill per clock when each has one waiting entry.
+- A refill is loaded into the delivery register at the earliest one clock
+  after it arrives. A merge decided at L2 in the arrival clock reaches its
+  reorder entry two clocks later, which is the first clock the scan can look
+  for it. Loading a refill in its arrival clock would free the MSHR under that
+  entry (finding DR5 of the design review), so the refill queue must never be
+  bypassed.
 - The walk of a slot reads every set of every bank, one set per clock when
   no port wants the slot and one every other clock under full load.
 - An invalidation walk starts on the rising edge of inval_valid_i, and

@@ -7,7 +7,8 @@ const
   NumMshrs: 2;
   NumBlocks: 2;
   QueueDepth: 1;     -- bank-to-port write queue
-  FillUrgent: 2;     -- fill age that takes a lookup slot
+  FillUrgent: 2;     -- install age that takes a lookup slot
+  InstDepth: 1;      -- lines waiting for the data port
   SeqMod: 4;
 
 type
@@ -106,6 +107,11 @@ type
     data: value_t;
   end;
 
+  inst_t: record
+    way: way_t;
+    data: value_t;
+  end;
+
   bank_state_t: record
     ports: array [port_t] of port_state_t;
     rr: source_t;
@@ -121,6 +127,8 @@ type
     mshrs: array [mshr_t] of mshr_entry_t;
     fifo: array [0..NumMshrs-1] of fill_t;
     fcount: 0..NumMshrs;
+    inst: array [0..InstDepth-1] of inst_t;
+    icount: 0..InstDepth;
     age: age_t;
     steal1: boolean;  -- lookup slot taken one clock ago
     steal2: boolean;  -- and two clocks ago
@@ -175,6 +183,7 @@ var
   victim_found: boolean;
   victim: way_t;
   install: boolean;
+  load: boolean;
   fm: mshr_t;
   found: boolean;
   idx: rob_t;
@@ -280,16 +289,41 @@ begin
   endif;
 
   -- INSTALL IN A CLOCK WITHOUT A DATA READ
-  -- The delivery register is reloaded in the clock its scan finishes
-  install := s.fcount > 0 & (!s.deliver.valid | dlv_done) & !(s.l3.valid & s.l3.kind = KHit);
+  install := s.icount > 0 & !(s.l3.valid & s.l3.kind = KHit);
   if install then
+    assert s.pending[s.inst[0].way] "install into a way that is not pending";
+    n.valid[s.inst[0].way] := true;
+    n.pending[s.inst[0].way] := false;
+    n.data_ram[s.inst[0].way] := s.inst[0].data;
+    for k: 0..InstDepth-1 do
+      if k + 1 < InstDepth then
+        n.inst[k] := s.inst[k+1];
+      endif;
+    endfor;
+    n.inst[InstDepth-1].way := 0;
+    n.inst[InstDepth-1].data := 0;
+    n.icount := s.icount - 1;
+    n.age := 0;
+  elsif s.icount > 0 & s.age < FillUrgent then
+    n.age := s.age + 1;
+  endif;
+
+  -- DELIVERY REGISTER LOAD
+  -- The delivery register is reloaded in the clock its scan finishes. A line
+  -- with a way also needs room in the install buffer.
+  if s.fcount > 0 then
     fm := s.fifo[0].mshr;
-    assert s.mshrs[fm].state = MClosed "install of an MSHR that is not closed";
+    load := (!s.deliver.valid | dlv_done) & (!s.mshrs[fm].has_way | s.icount < InstDepth | install);
+  else
+    load := false;
+  endif;
+  if load then
+    assert s.mshrs[fm].state = MClosed "delivery of an MSHR that is not closed";
     if s.mshrs[fm].has_way then
-      assert s.pending[s.mshrs[fm].way] "install into a way that is not pending";
-      n.valid[s.mshrs[fm].way] := true;
-      n.pending[s.mshrs[fm].way] := false;
-      n.data_ram[s.mshrs[fm].way] := s.fifo[0].data;
+      assert s.pending[s.mshrs[fm].way] "refill for a way that is not pending";
+      n.inst[n.icount].way := s.mshrs[fm].way;
+      n.inst[n.icount].data := s.fifo[0].data;
+      n.icount := n.icount + 1;
     endif;
     n.deliver.valid := true;
     n.deliver.mshr := fm;
@@ -302,9 +336,6 @@ begin
     n.fifo[NumMshrs-1].mshr := 0;
     n.fifo[NumMshrs-1].data := 0;
     n.fcount := s.fcount - 1;
-    n.age := 0;
-  elsif s.fcount > 0 & (!s.deliver.valid | dlv_done) & s.age < FillUrgent then
-    n.age := s.age + 1;
   endif;
 
   -- L4: DATA RAM OUTPUT INTO THE WRITE QUEUE
@@ -467,7 +498,7 @@ begin
   endif;
 
   -- LOOKUP ARBITRATION, PORT HEADS FIRST
-  urgent := s.fcount > 0 & s.age = FillUrgent;
+  urgent := s.icount > 0 & s.age = FillUrgent;
   steal := urgent & !s.steal1 & !s.steal2;
   n.steal2 := s.steal1;
   n.steal1 := steal;
@@ -595,6 +626,11 @@ begin
     s.fifo[k].data := 0;
   endfor;
   s.fcount := 0;
+  for k: 0..InstDepth-1 do
+    s.inst[k].way := 0;
+    s.inst[k].data := 0;
+  endfor;
+  s.icount := 0;
   s.age := 0;
   s.steal1 := false;
   s.steal2 := false;
@@ -615,13 +651,30 @@ invariant "a way is never valid and pending"
     !(s.valid[w] & s.pending[w])
   endforall;
 
-invariant "a pending way has exactly one MSHR"
+invariant "a pending way has an MSHR or an install buffer entry"
   forall w: way_t do
     s.pending[w] ->
-      exists m: mshr_t do
-        s.mshrs[m].state != MFree & s.mshrs[m].has_way & s.mshrs[m].way = w & s.mshrs[m].blk = s.tag_ram[w]
-        & !(s.deliver.valid & s.deliver.mshr = m)
-      endexists
+      (exists m: mshr_t do
+         s.mshrs[m].state != MFree & s.mshrs[m].has_way & s.mshrs[m].way = w & s.mshrs[m].blk = s.tag_ram[w]
+         & !(s.deliver.valid & s.deliver.mshr = m)
+       endexists
+       | exists k: 0..InstDepth-1 do
+         k < s.icount & s.inst[k].way = w & s.inst[k].data = s.tag_ram[w] + 1
+       endexists)
+  endforall;
+
+invariant "a pending way is waited for once"
+  forall w: way_t do
+    !((exists m: mshr_t do
+         s.mshrs[m].state != MFree & s.mshrs[m].has_way & s.mshrs[m].way = w
+         & !(s.deliver.valid & s.deliver.mshr = m)
+       endexists)
+      & (exists k: 0..InstDepth-1 do k < s.icount & s.inst[k].way = w endexists))
+  endforall;
+
+invariant "install buffer entries are pending ways"
+  forall k: 0..InstDepth-1 do
+    k < s.icount -> s.pending[s.inst[k].way]
   endforall;
 
 invariant "one way per block"

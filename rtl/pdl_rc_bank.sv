@@ -77,7 +77,7 @@ module pdl_rc_bank
   localparam int unsigned WayW = 2;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned CreditW = $clog2(QueueDepth + 1);
-  localparam int unsigned FillWait = 4;  // clocks before a refill takes a lookup slot
+  localparam int unsigned FillWait = 8;  // clocks before an install takes a lookup slot
   localparam int unsigned AgeW = $clog2(FillWait + 1);
   localparam int unsigned DataAddrW = $clog2(Sets * Ways);
   localparam int unsigned KeyW = $bits(rd_req_t);
@@ -160,8 +160,7 @@ module pdl_rc_bank
   logic                                 walk_turn;
   logic                                 walk_issue;
 
-  assign steal = !fill_empty && (age_q == AgeW'(FillWait)) && !steal1_q && !steal2_q;
-  assign walk_turn = walking_q && (!walk_last_q || !offered);
+  assign walk_turn  = walking_q && (!walk_last_q || !offered);
   assign walk_issue = walk_turn && !steal;
 
   always_comb begin
@@ -408,20 +407,37 @@ module pdl_rc_bank
   assign res_kind_o  = l3_kind_q;
   assign res_mshr_o  = l3_mshr_q;
 
-  // REFILL QUEUE AND INSTALL
-  fill_t                  fill_head;
-  logic                   install;
-  logic  [   MshrIdW-1:0] install_id;
-  logic                   install_way;
-  logic  [ DataAddrW-1:0] install_addr;
-  logic                   dlv_valid_q;
-  logic  [   MshrIdW-1:0] dlv_id_q;
-  logic  [     DataW-1:0] dlv_data_q;
-  logic                   dlv_done;
-  logic                   fill_full;
+  // REFILL QUEUE, DELIVERY LOAD AND INSTALL BUFFER
+  // A refill goes to the delivery register as soon as it is free, and its
+  // line waits in the install buffer for a clock without a data read. The
+  // MSHR is therefore freed by the delivery alone, and its way stays pending
+  // until the install.
+  typedef struct packed {
+    logic [SetW-1:0]  set;
+    logic [WayW-1:0]  way;
+    logic [SlotW-1:0] slot;
+    logic [DataW-1:0] data;
+  } install_t;
+
+  localparam int unsigned InstDepth = 4;  // lines waiting for the data port
+
+  fill_t                     fill_head;
+  logic                      load;
+  logic                      load_inst;
+  logic                      inst_room;
+  logic                      install;
+  logic                      install_way;
+  logic     [ DataAddrW-1:0] install_addr;
+  install_t [ InstDepth-1:0] inst_q;
+  logic     [ InstDepth-1:0] inst_valid_q;
+  logic                      dlv_valid_q;
+  logic     [   MshrIdW-1:0] dlv_id_q;
+  logic     [     DataW-1:0] dlv_data_q;
+  logic                      dlv_done;
+  logic                      fill_full;
   // verilator lint_off UNUSEDSIGNAL
-  logic  [MshrCountW-1:0] fill_count;  // status only
-  logic  [MshrCountW-1:0] miss_count;  // status only
+  logic     [MshrCountW-1:0] fill_count;  // status only
+  logic     [MshrCountW-1:0] miss_count;  // status only
   // verilator lint_on UNUSEDSIGNAL
 
   pdl_fifo #(
@@ -433,18 +449,62 @@ module pdl_rc_bank
       .push_i (fill_valid_i),
       .data_i (fill_i),
       .full_o (fill_full),
-      .pop_i  (install),
+      .pop_i  (load),
       .data_o (fill_head),
       .empty_o(fill_empty),
       .count_o(fill_count)
   );
 
   // The delivery register is reloaded in the clock its scan finishes
-  assign install = !fill_empty && (!dlv_valid_q || dlv_done) && !l3_hit_q;
-  assign install_id = fill_head.id;
-  assign install_way = mshr_has_way_q[install_id] &&
-      (slot_state_i[mshr_key_q[install_id].slot] == SlotAllocated);
-  assign install_addr = DataAddrW'({mshr_set_q[install_id], mshr_way_q[install_id]});
+  assign install = inst_valid_q[0] && !l3_hit_q;
+  assign steal = inst_valid_q[0] && (age_q == AgeW'(FillWait)) && !steal1_q && !steal2_q;
+  assign inst_room = !inst_valid_q[InstDepth-1] || install;
+  assign load_inst = mshr_has_way_q[fill_head.id];
+  assign load = !fill_empty && (!dlv_valid_q || dlv_done) && (!load_inst || inst_room);
+  assign install_way = (slot_state_i[inst_q[0].slot] == SlotAllocated);
+  assign install_addr = DataAddrW'({inst_q[0].set, inst_q[0].way});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inst_valid_q <= '0;
+    end else begin
+      logic [InstDepth-1:0] next_valid;
+      next_valid = inst_valid_q;
+      if (install) begin
+        next_valid = next_valid >> 1;
+      end
+      if (load && load_inst) begin
+        next_valid = (next_valid << 1) | InstDepth'(1);
+      end
+      inst_valid_q <= next_valid;
+    end
+  end
+
+  // Entries are kept in order from entry 0, so the new line goes behind the last one
+  logic [$clog2(InstDepth+1)-1:0] inst_tail;
+
+  always_comb begin
+    inst_tail = '0;
+    for (int i = 0; i < InstDepth; i++) begin
+      inst_tail = inst_tail + ($clog2(InstDepth + 1))'(inst_valid_q[i]);
+    end
+    if (install) begin
+      inst_tail = inst_tail - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < InstDepth; i++) begin
+      if (load && load_inst && (int'(inst_tail) == i)) begin
+        inst_q[i].set  <= mshr_set_q[fill_head.id];
+        inst_q[i].way  <= mshr_way_q[fill_head.id];
+        inst_q[i].slot <= mshr_key_q[fill_head.id].slot;
+        inst_q[i].data <= fill_head.samples;
+      end else if (install && (i + 1 < InstDepth)) begin
+        inst_q[i] <= inst_q[i+1];
+      end
+    end
+  end
 
   logic [DataW-1:0] data_rdata;
 
@@ -456,7 +516,7 @@ module pdl_rc_bank
       .en_i   (l3_hit_q || (install && install_way)),
       .we_i   (!l3_hit_q),
       .addr_i (l3_hit_q ? l3_addr_q : install_addr),
-      .wdata_i(fill_head.samples),
+      .wdata_i(inst_q[0].data),
       .rdata_o(data_rdata)
   );
 
@@ -596,16 +656,10 @@ module pdl_rc_bank
 
       // install
       if (install) begin
-        if (mshr_has_way_q[install_id]) begin
-          pending_q[mshr_set_q[install_id]][mshr_way_q[install_id]] <= 1'b0;
-          valid_q[mshr_set_q[install_id]][mshr_way_q[install_id]]   <= install_way;
-        end
-        dlv_valid_q <= 1'b1;
-        dlv_id_q    <= install_id;
-        age_q       <= '0;
-      end else if (!fill_empty && (!dlv_valid_q || dlv_done) && (age_q != AgeW'(FillWait))) begin
-        // Only clocks lost to a data read count, because a slot taken while
-        // the delivery register is busy would not help the install
+        pending_q[inst_q[0].set][inst_q[0].way] <= 1'b0;
+        valid_q[inst_q[0].set][inst_q[0].way]   <= install_way;
+        age_q                                   <= '0;
+      end else if (inst_valid_q[0] && (age_q != AgeW'(FillWait))) begin
         age_q <= age_q + 1'b1;
       end
       steal1_q <= steal;
@@ -614,9 +668,12 @@ module pdl_rc_bank
       // delivery done frees the MSHR
       if (dlv_done) begin
         mshr_valid_q[dlv_id_q] <= 1'b0;
-        if (!install) begin
-          dlv_valid_q <= 1'b0;
-        end
+      end
+      if (load) begin
+        dlv_valid_q <= 1'b1;
+        dlv_id_q    <= fill_head.id;
+      end else if (dlv_done) begin
+        dlv_valid_q <= 1'b0;
       end
 
       // credits
@@ -641,7 +698,7 @@ module pdl_rc_bank
   end
 
   always_ff @(posedge clk_i) begin
-    if (install) begin
+    if (load) begin
       dlv_data_q <= fill_head.samples;
     end
   end
@@ -688,6 +745,11 @@ module pdl_rc_bank
         mshr_slot_busy_o[mshr_key_q[m].slot] = 1'b1;
       end
     end
+    for (int i = 0; i < InstDepth; i++) begin
+      if (inst_valid_q[i]) begin
+        mshr_slot_busy_o[inst_q[i].slot] = 1'b1;
+      end
+    end
   end
 
   assign lookup_hit_o  = lookup && hit;
@@ -714,13 +776,18 @@ module pdl_rc_bank
   assert property (@(posedge clk_i) disable iff (!rst_ni) do_alloc |-> !miss_full);
   a_alloc_free_mshr :
   assert property (@(posedge clk_i) disable iff (!rst_ni) do_alloc |-> !mshr_valid_q[free_id]);
-  a_install_closed :
+  a_load_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      install |-> mshr_valid_q[install_id] && !mshr_open_q[install_id]);
+      load |-> mshr_valid_q[fill_head.id] && !mshr_open_q[fill_head.id]);
+  a_load_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load && load_inst |-> pending_q[mshr_set_q[fill_head.id]][mshr_way_q[fill_head.id]]);
   a_install_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      install && mshr_has_way_q[install_id] |->
-      pending_q[mshr_set_q[install_id]][mshr_way_q[install_id]]);
+      install |-> pending_q[inst_q[0].set][inst_q[0].way]);
+  a_inst_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load && load_inst |-> !inst_valid_q[InstDepth-1] || install);
   a_single_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup |-> $onehot0(
       way_match & way_valid

@@ -1,0 +1,107 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could
+show. A second reading of the plan against the requirements added DR13 to
+DR18. Each row names the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 28 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR1
+     - A 136-bit block starts at page offset 32,700. Its first bit fits, so a rule that looks only at the start takes no page, yet its last bits (or a second word completed in the same clock) fall into a page nobody owns. A context that comes back to one picture after writing another would also write into the other picture's page.
+     - high
+     - A page is taken at the beat whose block does not end inside the open page, and at any beat for another picture than the open page's. The block is split across the two pages.
+     - pdl_pack unit tests ``straddle``, ``back_to_back``, ``row_end``, ``row_end_shared``, ``new_bank`` and ``alternate``; top-level ``wr_straddle``, ``wr_alternate`` and ``wr_full_range``, every word compared with the model
+   * - DR2
+     - At 1920x1080 with CTU 64 the bottom CTU row covers lines 1,024 to 1,087, but nothing is decoded below line 1,079. A plan that needs whole CTUs drops the commit as early, and reads of the last row wait forever.
+     - high
+     - Width and height are in luma samples. The packer inserts a filler block for every grid position outside the picture. Reads outside the picture are errors.
+     - top-level ``wr_ctu16_testsrc``, ``wr_ctu32_mandel`` and ``wr_ctu64_mixed`` at 1920x1080, ``wr_partial_right`` (1000x520); reads outside the picture in ``rd_errors``
+   * - DR3
+     - A port's head read waits at the watermark of picture X when X is released. Writes to X are dropped, so the watermark never moves and the release never ends. A context mid-row in X also keeps rejecting its next picture's beats.
+     - high
+     - At release, held and new reads of the slot get error responses in order, and every context bound to the slot is cleared.
+     - top-level ``life_dr3`` (release with reads in flight, a head held at the watermark and a context mid-row, then reallocation)
+   * - DR4
+     - Two tile rows of a picture are written in parallel and context 1 commits row 9 while the watermark is 0. A commit window as wide as the context count loses or blocks that commit.
+     - high
+     - One committed bit per CTU row per slot, and the watermark advances over set bits.
+     - top-level ``wr_out_of_order`` (second half committed first, first half in reverse)
+   * - DR5
+     - A refill frees its MSHR after one delivery while a lookup of the same block that read the tags one clock earlier records its wait on the freed MSHR. The wait is never answered, or receives another block.
+     - medium
+     - An MSHR stops taking merges when its refill arrives. A lookup that read the tags before the install and finds no open MSHR is replayed.
+     - Murphi cycle model (``make model``); pdl_rc unit test ``refill_window`` (a lookup of the block in each clock from -3 to +3 around its refill)
+   * - DR6
+     - Two lookup banks hit for one port in the same clock while a refill delivers to it. The reorder buffer takes one write per clock, so a write is lost.
+     - high
+     - A per-port write arbiter fed by short per-bank queues. A lookup bank stalls only while its queue for that port is full.
+     - pdl_rc unit test ``one_port_all_banks``; top-level ``rd_random`` with every port active
+   * - DR7
+     - A miss that finds every MSHR of its bank busy blocks the bank behind a refill of 16 to 23 clocks, and head hits miss the 8-clock target.
+     - high
+     - Port heads are served first, a miss with the MSHRs full is parked and replayed, and the head's response can bypass the buffer.
+     - pdl_rc unit tests ``mshr_full``, ``park_wake`` and ``head_latency``; top-level ``rd_hit_latency``, ``rd_hit_latency_bank`` and ``rd_mshr_full``
+   * - DR8
+     - With a wake of 4,096 clocks and a threshold of 17 pages, every other context takes a page just after the crossing and the writer catches up with the waking bank.
+     - high
+     - The threshold is ceil((WAKE_LATENCY * FILL_RATE + D * 128) / 32,768) + NumCtx + 1 pages, and the configuration check uses the same value.
+     - top-level ``pwr_dr8_takes`` on both builds and ``pwr_target1``
+   * - DR9
+     - A bank woken for a picture that ends without using it, or released while still waking, has its request lowered before its acknowledge rose, and is woken again while its old power cycle is still running.
+     - medium
+     - Four-phase handshake. A request falls only after its acknowledge rose, and a bank returns to the pool only with both low.
+     - SVA in pdl_pwr_bank; top-level ``pwr_release_waking`` and ``pwr_unused_bank``; gating proof in ``make formal``
+   * - DR10
+     - Tag writes and refill data writes share one port with lookups, so a lookup bank manages 1.33 lookups per clock at a 50% miss rate. A one-port address-word cache gives one read per clock for up to four lanes.
+     - medium
+     - Tags in 1R1W register files with valid, pending and LRU bits in flops. Refill data writes use cycles without a hit. The address-word cache is banked by table index.
+     - pdl_rc unit test ``lookup_rate`` (the figure is short of the requirement, see the known-issues list); macros listed in the synthesis notes
+   * - DR11
+     - The largest target test alone is millions of beats, and five simulation models would not build and run in the CI budget.
+     - medium
+     - One Verilator model per build with tests chosen by plusargs, target 1 at full size on the small build, and smaller pictures on the large build except one full-size run.
+     - the CI run time, reported in the README (``make ci``)
+   * - DR12
+     - With motion vectors drawn independently per block, even an unlimited cache misses on about half the lookups, so the cache target would fail on a trace no decoder produces.
+     - medium
+     - The trace models a smooth motion field, fixed in the test plan before the first measurement. The figure for independent vectors is reported as well.
+     - top-level ``rd_trace_smooth`` and ``rd_trace_random``
+   * - DR13
+     - All banks are owned and a beat of slot 4 waits for a bank. Software releases slot 4 to free banks, but the release waits for that beat, which waits for the release to return a bank. The single write port stays blocked.
+     - high
+     - A release discards the slot's accepted beats in the compressor and the packer and cancels a page take that waits for a bank, so the release never depends on the pool.
+     - top-level ``pwr_release_waiting`` (the stalled slot is released with every bank owned)
+   * - DR14
+     - A row start of slot 3 is in the compressor pipeline when slot 3 is released. Contexts are cleared first, then the beat arrives and opens a row in the released slot, so the context is left expecting a row nobody will finish.
+     - high
+     - Beats of a slot that is not ALLOCATED when they reach the packer are dropped, so no context opens a row in a releasing slot, and the slot is reported idle only after its last beat has left the packer.
+     - top-level ``pwr_release_rowstart`` (release from 3 clocks before to 14 clocks after a row start)
+   * - DR15
+     - A short reset lowers every request while a bank's acknowledge is still high. Allocation right after reset hands out that bank, request and acknowledge are both high, and a write goes to a bank that is powering down.
+     - high
+     - After reset a bank joins the pool only once its acknowledge has been seen low. The bank models drop the acknowledge after a random delay.
+     - top-level ``pwr_reset_ack`` (acknowledges fall up to 3,000 clocks after reset)
+   * - DR16
+     - A read of slot A is accepted behind a read of slot B held at the watermark, and is not yet checked. A is released, reallocated and rewritten, and the read later returns the new picture. Counting the read as work for A instead can deadlock the release.
+     - high
+     - A request is accepted only when it is checked, and a port keeps its ready low while its head is held, so no accepted request waits unchecked across a release.
+     - top-level ``rd_dr16``
+   * - DR17
+     - Eight idle ports each send a hitting head request to one lookup bank in the same clock. The bank takes one per clock, so the last is answered 10 or more clocks after acceptance.
+     - medium
+     - A port with nothing outstanding raises ready only in the clock its lookup bank grants the request, and latency is counted from that acceptance.
+     - top-level ``rd_dr17`` (every port sends a hitting head to one lookup bank in one clock)
+   * - DR18
+     - Whether fillers (and their page takes) go in right after the preceding block or when the context's next beat arrives is open, and another context's page take in between swaps the pages, so model and RTL can differ.
+     - medium
+     - Fillers and their page takes are inserted immediately after the context's preceding real block, before any later beat of any context.
+     - pdl_pack unit test ``filler_race``; top-level ``pwr_filler_take``

@@ -1,0 +1,373 @@
+// Formal harness for the read cache at two ports, one lookup bank and two MSHRs.
+module pdl_rc_formal
+  import pdl_pkg::*;
+#(
+    parameter int unsigned NumLanesF = 1,
+    parameter int unsigned RobDepthF = 2,
+    parameter int unsigned NumPortsF = 2,
+    localparam int unsigned MshrsF = 2,
+    localparam int unsigned TagW = 3,  // request tag, carried in x
+    localparam int unsigned MshrSelW = $clog2(MshrsF)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Free environment choices
+    input logic [NumPortsF-1:0]               req_valid_i,
+    input logic [NumPortsF-1:0][    TagW-1:0] req_tag_i,
+    input logic [NumPortsF-1:0]               rsp_ready_i,
+    input logic [NumLanesF-1:0]               miss_ready_i,
+    input logic [NumLanesF-1:0]               fill_valid_i,
+    input logic [NumLanesF-1:0][MshrSelW-1:0] fill_id_i,
+    input logic                               cache_en_i,
+
+    // Environment state, so that a testbench can keep to the assumptions
+    output logic [NumPortsF-1:0]             req_ready_o,
+    output logic [NumPortsF-1:0]             rsp_valid_o,
+    output logic [NumPortsF-1:0]             rsp_due_o,
+    output logic [NumLanesF-1:0]             miss_valid_o,
+    output logic [NumLanesF-1:0]             miss_due_o,
+    output logic [NumLanesF-1:0][MshrsF-1:0] fill_open_o,
+    output logic [NumLanesF-1:0][MshrsF-1:0] fill_due_o
+);
+
+  localparam pdl_cfg_t CfgFormal = '{
+      MaxWidth: 64,
+      MaxHeight: 64,
+      MaxBitDepth: 8,
+      NumCtx: 1,
+      NumPorts: NumPortsF,
+      NumBanks: 1,
+      BankWords: 2048,
+      NumLookupBanks: NumLanesF,
+      SetsPerBank: 2,
+      NumWays: 4,
+      MshrsPerBank: MshrsF,
+      RobDepth: RobDepthF,
+      AwCacheWords: 8,
+      WrQueueDepth: 1,
+      RdQueueDepth: 1,
+      PackOutDepth: 1
+  };
+
+  // Environment bounds, in clocks
+  localparam int unsigned RspWait = 2;
+  localparam int unsigned MissWait = 2;
+  localparam int unsigned FillWait = 4;
+  localparam int unsigned Progress = 40;  // oldest request of a port answered within
+
+  localparam int unsigned WaitW = 3;
+  localparam int unsigned AgeW = 7;  // ages saturate at 64, above every bound
+  localparam int unsigned CountW = $clog2(RobDepthF + 1);
+
+  // DESIGN
+  pdl_geom_t                             geom;
+  pdl_slot_e   [ NumSlots-1:0]           slot_state;
+  logic        [ NumSlots-1:0][RowW-1:0] watermark;
+  pdl_rd_req_t [NumPortsF-1:0]           req;
+  pdl_rd_rsp_t [NumPortsF-1:0]           rsp;
+  pdl_miss_t   [NumLanesF-1:0]           miss;
+  pdl_fill_t   [NumLanesF-1:0]           fill;
+
+  // One allocated slot, every row committed, no invalidation
+  always_comb begin
+    geom             = '0;
+    geom.ctu_size    = Ctu16;
+    geom.width       = PelW'(64);
+    geom.height      = PelW'(64);
+    geom.width_ctus  = 8'd4;
+    geom.height_ctus = RowW'(4);
+    slot_state       = '{default: SlotFree};
+    slot_state[0]    = SlotAllocated;
+    watermark        = '{default: '1};
+    for (int p = 0; p < NumPortsF; p++) begin
+      req[p]   = '0;
+      req[p].x = BlkXW'(req_tag_i[p]);
+    end
+  end
+
+  pdl_rc #(
+      .Cfg(CfgFormal)
+  ) u_rc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .geom_i       (geom),
+      .cache_en_i   (cache_en_i),
+      .slot_state_i (slot_state),
+      .watermark_i  (watermark),
+      .req_valid_i  (req_valid_i),
+      .req_ready_o  (req_ready_o),
+      .req_i        (req),
+      .rsp_valid_o  (rsp_valid_o),
+      .rsp_ready_i  (rsp_ready_i),
+      .rsp_o        (rsp),
+      .miss_valid_o (miss_valid_o),
+      .miss_ready_i (miss_ready_i),
+      .miss_o       (miss),
+      .fill_valid_i (fill_valid_i),
+      .fill_i       (fill),
+      .inval_valid_i(1'b0),
+      .inval_slot_i ('0),
+      .inval_done_o (),
+      .slot_idle_o  (),
+      .err_valid_o  (),
+      .err_o        (),
+      .cnt_rd_reqs_o(),
+      .cnt_hits_o   (),
+      .cnt_misses_o (),
+      .cnt_held_o   ()
+  );
+
+  // LOCATOR MODEL
+  // A miss is open from its handshake to its refill, and the refill carries
+  // the tag of the missed block in sample 0.
+  logic [NumLanesF-1:0][MshrsF-1:0]           open_q;
+  logic [NumLanesF-1:0][MshrsF-1:0][TagW-1:0] open_tag_q;
+  logic [NumLanesF-1:0][MshrsF-1:0][AgeW-1:0] open_age_q;
+  logic [NumLanesF-1:0][ WaitW-1:0]           miss_wait_q;
+
+  always_comb begin
+    for (int l = 0; l < NumLanesF; l++) begin
+      fill[l]            = '0;
+      fill[l].id         = MshrIdW'(fill_id_i[l]);
+      fill[l].samples[0] = SampleW'(open_tag_q[l][fill_id_i[l]]);
+      miss_due_o[l]      = miss_valid_o[l] && (miss_wait_q[l] == WaitW'(MissWait));
+      for (int m = 0; m < MshrsF; m++) begin
+        fill_due_o[l][m] = open_q[l][m] && (open_age_q[l][m] >= AgeW'(FillWait));
+      end
+    end
+  end
+
+  assign fill_open_o = open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q      <= '0;
+      open_tag_q  <= '0;
+      open_age_q  <= '0;
+      miss_wait_q <= '0;
+    end else begin
+      for (int l = 0; l < NumLanesF; l++) begin
+        for (int m = 0; m < MshrsF; m++) begin
+          if (open_q[l][m] && !open_age_q[l][m][AgeW-1]) begin
+            open_age_q[l][m] <= open_age_q[l][m] + 1'b1;
+          end
+        end
+        if (fill_valid_i[l]) begin
+          open_q[l][fill_id_i[l]] <= 1'b0;
+        end
+        if (miss_valid_o[l] && miss_ready_i[l]) begin
+          open_q[l][MshrSelW'(miss[l].id)]     <= 1'b1;
+          open_tag_q[l][MshrSelW'(miss[l].id)] <= TagW'(miss[l].x);
+          open_age_q[l][MshrSelW'(miss[l].id)] <= '0;
+        end
+        if (miss_valid_o[l] && !miss_ready_i[l]) begin
+          miss_wait_q[l] <= miss_wait_q[l] + 1'b1;
+        end else begin
+          miss_wait_q[l] <= '0;
+        end
+      end
+    end
+  end
+
+  // RESPONSE WAIT AND REQUEST HOLD
+  logic [NumPortsF-1:0][WaitW-1:0] rsp_wait_q;
+  logic [NumPortsF-1:0]            req_hold_q;
+  logic [NumPortsF-1:0][ TagW-1:0] req_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_wait_q <= '0;
+      req_hold_q <= '0;
+      req_tag_q  <= '0;
+    end else begin
+      for (int p = 0; p < NumPortsF; p++) begin
+        if (rsp_valid_o[p] && !rsp_ready_i[p]) begin
+          rsp_wait_q[p] <= rsp_wait_q[p] + 1'b1;
+        end else begin
+          rsp_wait_q[p] <= '0;
+        end
+        req_hold_q[p] <= req_valid_i[p] && !req_ready_o[p];
+        req_tag_q[p]  <= req_tag_i[p];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPortsF; p++) begin
+      rsp_due_o[p] = rsp_valid_o[p] && (rsp_wait_q[p] == WaitW'(RspWait));
+    end
+  end
+
+  // SHADOW ORDER
+  // Per port, the tags of the accepted and unanswered requests in acceptance
+  // order. The count is the accepted requests minus the responses.
+  logic [NumPortsF-1:0][RobDepthF-1:0][TagW-1:0] shadow_q;
+  logic [NumPortsF-1:0][   CountW-1:0]           count_q;
+  logic [NumPortsF-1:0][     AgeW-1:0]           head_age_q;
+  logic [NumPortsF-1:0]                          accept;
+  logic [NumPortsF-1:0]                          answer;
+  logic [NumPortsF-1:0]                          rsp_ok;
+
+  always_comb begin
+    for (int p = 0; p < NumPortsF; p++) begin
+      accept[p] = req_valid_i[p] && req_ready_o[p];
+      answer[p] = rsp_valid_o[p] && rsp_ready_i[p];
+      rsp_ok[p] = (count_q[p] != '0) && !rsp[p].err && (TagW'(rsp[p].samples[0]) == shadow_q[p][0]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q   <= '0;
+      count_q    <= '0;
+      head_age_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPortsF; p++) begin
+        logic [RobDepthF-1:0][TagW-1:0] next;
+        logic [   CountW-1:0]           level;
+        next  = shadow_q[p];
+        level = count_q[p];
+        if (answer[p] && (level != '0)) begin
+          for (int i = 0; i < RobDepthF - 1; i++) begin
+            next[i] = next[i+1];
+          end
+          level = level - 1'b1;
+        end
+        if (accept[p] && (level < CountW'(RobDepthF))) begin
+          next[level] = req_tag_i[p];
+          level = level + 1'b1;
+        end
+        shadow_q[p] <= next;
+        count_q[p]  <= count_q[p] + CountW'(accept[p]) - CountW'(answer[p]);
+
+        // Age of the oldest unanswered request
+        if (answer[p] || (count_q[p] == '0)) begin
+          head_age_q[p] <= '0;
+        end else if (!head_age_q[p][AgeW-1]) begin
+          head_age_q[p] <= head_age_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ENVIRONMENT
+  // A request is held until it is taken, a response is taken within RspWait
+  // clocks, a miss within MissWait clocks, and a refill answers an open miss
+  // within FillWait clocks. A lane returns one refill per clock, so once one
+  // is due only a due one may come.
+  logic [NumLanesF-1:0] fill_to_open;
+  logic [NumLanesF-1:0] fill_in_time;
+
+  always_comb begin
+    for (int l = 0; l < NumLanesF; l++) begin
+      fill_to_open[l] = !fill_valid_i[l] || open_q[l][fill_id_i[l]];
+      fill_in_time[l] = (fill_due_o[l] == '0) || (fill_valid_i[l] && fill_due_o[l][fill_id_i[l]]);
+    end
+  end
+
+  // SHARED PROPERTY TERMS
+  logic env_req_held;
+  logic env_rsp_taken;
+  logic env_miss_taken;
+  logic env_fill_open;
+  logic env_fill_time;
+  logic prop_rsp_in_order;
+  logic prop_port_limit;
+  logic prop_progress;
+
+  always_comb begin
+    env_req_held      = 1'b1;
+    env_rsp_taken     = 1'b1;
+    prop_rsp_in_order = 1'b1;
+    prop_port_limit   = 1'b1;
+    prop_progress     = 1'b1;
+    for (int p = 0; p < NumPortsF; p++) begin
+      env_req_held = env_req_held &&
+          (!req_hold_q[p] || (req_valid_i[p] && (req_tag_i[p] == req_tag_q[p])));
+      env_rsp_taken = env_rsp_taken && (!rsp_due_o[p] || rsp_ready_i[p]);
+      prop_rsp_in_order = prop_rsp_in_order && (!answer[p] || rsp_ok[p]);
+      prop_port_limit = prop_port_limit && (count_q[p] <= CountW'(RobDepthF)) &&
+          !(accept[p] && !answer[p] && (count_q[p] == CountW'(RobDepthF)));
+      prop_progress = prop_progress && (head_age_q[p] < AgeW'(Progress));
+    end
+    env_miss_taken = ((miss_due_o & ~miss_ready_i) == '0);
+    env_fill_open  = (fill_to_open == '1);
+    env_fill_time  = (fill_in_time == '1);
+  end
+
+`ifdef FORMAL
+  // RESET IN THE FIRST CLOCK ONLY
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  m_reset_first :
+  assume property (@(posedge clk_i) rst_ni == !init_q);
+  m_req_held :
+  assume property (@(posedge clk_i) !rst_ni || env_req_held);
+  m_rsp_taken :
+  assume property (@(posedge clk_i) !rst_ni || env_rsp_taken);
+  m_miss_taken :
+  assume property (@(posedge clk_i) !rst_ni || env_miss_taken);
+  m_fill_open :
+  assume property (@(posedge clk_i) !rst_ni || env_fill_open);
+  m_fill_time :
+  assume property (@(posedge clk_i) !rst_ni || env_fill_time);
+
+  // PROPERTIES
+  p_rsp_in_order :
+  assert property (@(posedge clk_i) !rst_ni || prop_rsp_in_order);
+  p_port_limit :
+  assert property (@(posedge clk_i) !rst_ni || prop_port_limit);
+  p_progress :
+  assert property (@(posedge clk_i) !rst_ni || prop_progress);
+
+  // COVER
+  c_hit_answered :
+  cover property (@(posedge clk_i) rst_ni && answer[0] && answer[NumPortsF-1] && (count_q[0] == 2'd2));
+  c_park :
+  cover property (@(posedge clk_i) rst_ni && (u_rc.g_bank[0].u_bank.l3_kind_q == 2'd2) &&
+                  u_rc.g_bank[0].u_bank.l3_valid_q);
+  c_retry :
+  cover property (@(posedge clk_i) rst_ni && (u_rc.g_bank[0].u_bank.l3_kind_q == 2'd3) &&
+                  u_rc.g_bank[0].u_bank.l3_valid_q);
+`else
+  // CONCURRENT FORMS FOR SIMULATION
+  // Assumptions are checked as assertions here, so a testbench that breaks
+  // the environment rules fails.
+  for (genvar p = 0; p < NumPortsF; p++) begin : g_port_sva
+    m_req_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_valid_i[p] && !req_ready_o[p] |=> req_valid_i[p] && $stable(
+        req_tag_i[p]
+    ));
+    m_rsp_taken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_due_o[p] |-> rsp_ready_i[p]);
+    a_rsp_after_accept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) answer[p] |-> count_q[p] != '0);
+    a_rsp_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        answer[p] |-> !rsp[p].err && TagW'(rsp[p].samples[0]) == shadow_q[p][0]);
+    a_port_limit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        accept[p] && !answer[p] |-> count_q[p] < CountW'(RobDepthF));
+    a_progress :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count_q[p] != '0 |-> head_age_q[p] < AgeW'(Progress));
+  end
+  for (genvar l = 0; l < NumLanesF; l++) begin : g_lane_sva
+    m_miss_taken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) miss_due_o[l] |-> miss_ready_i[l]);
+    m_fill_open :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fill_valid_i[l] |-> open_q[l][fill_id_i[l]]);
+    m_fill_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fill_due_o[l] != '0 |-> fill_valid_i[l] && fill_due_o[l][fill_id_i[l]]);
+  end
+`endif
+
+endmodule

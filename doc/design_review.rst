@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second reading of the plan against the requirements added DR13 to
-DR18. Each row names the test or run that covers it.
+DR18, and DR19 reviews the install buffer added to the cache later. Each
+row names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -105,3 +106,8 @@ DR18. Each row names the test or run that covers it.
      - medium
      - Fillers and their page takes are inserted immediately after the context's preceding real block, before any later beat of any context.
      - pdl_pack unit test ``filler_race``; top-level ``pwr_filler_take``
+   * - DR19
+     - A refill line now waits in a per-bank install buffer after its MSHR is freed. If its picture is released meanwhile, the invalidation walk can pass the set before the line is installed and leave a valid line of a freed slot, and a second lookup of the block can allocate another way for it.
+     - medium
+     - The way stays pending from allocation to install, an install for a slot that has left ALLOCATED only clears pending, and every line in the install buffer holds its slot's idle report low until it is installed.
+     - Murphi cycle model with the install buffer (``make model``); pdl_rc unit tests ``install_wait``, ``release_in_flight`` and ``mixed_lifecycle``

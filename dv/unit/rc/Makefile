@@ -1,0 +1,51 @@
+ROOT      ?= $(abspath ../../..)
+BUILD_DIR ?= $(ROOT)/build/vrc
+JOBS      ?= 2
+
+RTL = $(ROOT)/rtl/pdl_pkg.sv \
+      $(ROOT)/rtl/pdl_fifo.sv \
+      $(ROOT)/rtl/pdl_ram_1r1w.sv \
+      $(ROOT)/rtl/pdl_ram_1rw.sv \
+      $(sort $(wildcard $(ROOT)/rtl/pdl_rc_*.sv)) \
+      $(ROOT)/rtl/pdl_rc.sv
+
+TB = $(CURDIR)/pdl_rc_tb_pkg.sv $(CURDIR)/tb_pdl_rc.sv
+TB_DEPS = $(TB) $(CURDIR)/pdl_rc_tests.svh
+
+# Width warnings are off for the testbench, which mixes int counters with sized fields. The
+# unit itself is linted with -Wall under lint.
+VFLAGS = --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
+         -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
+         --x-initial unique --x-assign unique \
+         -CFLAGS -O1 --top-module tb_pdl_rc -I$(CURDIR)
+
+.PHONY: all lint test known build clean
+
+all: lint test
+
+# The large build is linted through a wrapper, because a struct parameter cannot be set
+# from the command line.
+lint:
+	verilator --lint-only -Wall $(ROOT)/rtl/lint/waivers.vlt $(RTL) --top-module pdl_rc
+	verilator --lint-only -Wall $(ROOT)/rtl/lint/waivers.vlt $(RTL) \
+	  $(CURDIR)/pdl_rc_large.sv --top-module pdl_rc_large
+	slang -q --top pdl_rc $(RTL)
+	slang -q --top pdl_rc_large $(RTL) $(CURDIR)/pdl_rc_large.sv
+
+build: $(BUILD_DIR)/small/Vtb_pdl_rc $(BUILD_DIR)/large/Vtb_pdl_rc
+
+$(BUILD_DIR)/%/Vtb_pdl_rc: $(RTL) $(TB_DEPS)
+	mkdir -p $(BUILD_DIR)/$*
+	verilator $(VFLAGS) -GLargeBuild=$(if $(filter large,$*),1,0) --Mdir $(BUILD_DIR)/$* \
+	  $(RTL) $(TB) > $(BUILD_DIR)/$*.build.log 2>&1 || { tail -40 $(BUILD_DIR)/$*.build.log; exit 1; }
+
+# Each line of a list: name, build, seed, clock budget, plusargs
+test: build
+	BUILD_DIR=$(BUILD_DIR) ./run_tests.sh tests.list
+
+# Known failures, kept out of test
+known: build
+	BUILD_DIR=$(BUILD_DIR) ./run_tests.sh known.list
+
+clean:
+	rm -rf $(BUILD_DIR)/small $(BUILD_DIR)/large $(BUILD_DIR)/*.log

@@ -19,7 +19,7 @@ bench_build() {
     pack) echo "make -s -C dv/unit/pack build" ;;
     loc) echo "make -s -C dv/unit/loc $root_copy/build/locdcmp/$2/Vtb_pdl_loc" ;;
     regs) echo "make -s -C dv/unit/regs $root_copy/build/regs/$2/Vtb_pdl_regs" ;;
-    rc) echo "make -s -C dv/unit/rc build" ;;
+    rc) echo "make -s -C dv/unit/rc $root_copy/build/vrc/$2/Vtb_pdl_rc" ;;
     top) echo "make -s -f dv/tb.mk $root_copy/build/vtop/$2/Vpdl_tb" ;;
   esac
 }
@@ -61,9 +61,12 @@ run_one() {
         +verilator+rand+reset+2 >"$log" 2>&1
       pass='^PASS tb_pdl_regs' ;;
     rc)
-      "$root_copy/build/vrc/$build/Vtb_pdl_rc" +test="$name" +verilator+seed+"$seed" \
-        +verilator+rand+reset+2 >"$log" 2>&1
-      pass="PASSED" ;;
+      local budget plus
+      read -r budget plus <<<"$args"
+      # shellcheck disable=SC2086
+      "$root_copy/build/vrc/$build/Vtb_pdl_rc" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+        +test="$name" +budget="$budget" $plus >"$log" 2>&1
+      pass="^PASS tb_pdl_rc $name\$" ;;
     top)
       "$root_copy/build/vtop/$build/Vpdl_tb" +test="$name" +verilator+seed+"$seed" \
         +verilator+rand+reset+2 +budget="$args" +content="$root/build/vtop/content/$build" >"$log" 2>&1

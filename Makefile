@@ -7,8 +7,10 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-# README test command
-ci: lint elab test
+# README test command: the checks first, then the mutants and proofs that build on them
+ci:
+	$(MAKE) lint elab test
+	$(MAKE) mutants formal
 
 .PHONY: all ci lint elab test model formal mutants synth clean
 

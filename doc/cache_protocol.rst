@@ -119,23 +119,20 @@ threads. Any error, or a run past five minutes, fails the target.
 ============== ================================================ =========== ========
 Model          Size                                             States      Time
 ============== ================================================ =========== ========
-rc_msg         2 ports, 2-entry reorder buffers, 1 set of 2     4,312,138   161 s
+rc_msg         2 ports, 2-entry reorder buffers, 1 set of 2     4,312,138   185 s
                ways, 2 MSHRs, 2 blocks, allocate and release
                of one slot, write queue of 1
-rc_pipe        one bank, 2 ports, 2-entry reorder buffers,      673,529     372 s
+rc_pipe        one bank, 2 ports, 2-entry reorder buffers,      673,529     222 s
                1 set of 2 ways, 2 MSHRs, 2 blocks, write queue
                of 1, install buffer of 1 line, install age
                limit 2
-rc_pipe_mshr1  rc_pipe with one MSHR, so that parking and the   509,352     215 s
+rc_pipe_mshr1  rc_pipe with one MSHR, so that parking and the   509,352     149 s
                wake on a free MSHR are reached
 ============== ================================================ =========== ========
 
-The rc_pipe figures are for the model with the install buffer, run on a
-machine shared with other jobs (load average near 25 on 8 cores). Both found
-no error, but rc_pipe ran past five minutes there, so the target failed and
-must be run again on an idle machine. rc_msg does not model the install
-buffer and was not changed, so its figure is the earlier one. Our run of it
-under the same load passed five minutes too.
+The figures are from one run of ``make -C model model -j3`` with the three
+models side by side on a machine shared with other jobs. All three found no
+error within five minutes. rc_msg does not model the install buffer.
 
 rc_msg treats each lookup as one atomic step, and a message that a state does
 not expect (a miss or refill for an MSHR that is not open, a write to an entry

@@ -12,6 +12,14 @@ units=("$@")
 
 mkdir -p "$work"
 
+# The top-level mutants reuse the test content made by make test
+for build in small large; do
+  if grep -q $'\ttop '"$build" mutants/table.tsv && [ ! -d "$root/build/vtop/content/$build" ]; then
+    echo "no test content in build/vtop/content/$build: run make test first" >&2
+    exit 1
+  fi
+done
+
 # Build and run commands per testbench: build, then one test; the test passes
 # only if its pass line is printed.
 bench_build() {

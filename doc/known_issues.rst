@@ -1,0 +1,83 @@
+Known issues
+============
+
+This list holds every failing test, missed figure, unbuilt feature and known
+weakness of the design as it stands. CI does not fail on the tests marked
+``known`` in the test lists. Each entry gives its reason.
+
+Missed figures
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Figure
+     - Best measured
+     - Reason
+   * - Cache lookups per clock at a 50% miss rate (2 small, 4 large)
+     - 1.86 small, 3.75 large (``make -C dv/unit/rc test``, test ``lookup_rate``)
+     - Two designs were measured (1.76 and 3.51 first, then the install buffer). The limit is now the 8 MSHRs per lookup bank against a refill of about 11 clocks, plus lookups that find every MSHR busy and are parked.
+   * - Synthesis and timing of both builds at 333 MHz
+     - small: WNS +368 ps at the slow corner, on RTL older than the current one; large: not finished (``make synth``)
+     - The flow's flat ABC run of the large build (about 825,000 gates) did not finish in 95 minutes, and the area script ran out of memory. The small build must be run again on the current RTL.
+   * - Formal proof of in-order responses and progress for pdl_rc
+     - in-order and progress to 16 steps (abc bmc3), in-flight limit unbounded (``make formal``)
+     - The unbounded order and progress proofs (abc pdr) were undecided after 29 and 35 minutes. They stay in ``make -C formal rc-open``.
+   * - CI run time of ten minutes
+     - see the README (``make ci``)
+     - The target-1 run alone is about 3.9 million clocks.
+
+Failing tests
+-------------
+
+* ``life_meet_alloc`` (both builds) judges a beat taken in the clock of an
+  ALLOC by an earlier rule, under which the beat had to be dropped. The
+  specification now lets the beat be written or dropped, and the test does not
+  yet accept both outcomes.
+
+Weaknesses
+----------
+
+* pdl_bsch: a write of a context with a commit waiting can sit in the shared
+  staging queue behind a write to another bank whose queue is full. Commit
+  priority starts only once the write is in its own bank's queue, and two
+  clocks after ``commit_pending`` rises.
+* pdl_bsch: a bank whose read is blocked by a busy return lane, or whose urgent
+  write loses the write arbiter, stays idle for that clock. Write age is
+  counted modulo 1,024 clocks, so a write held behind an unpowered bank can
+  look young again.
+* pdl_loc: each lane is in order, so a table miss at its head holds back later
+  hits, and a lane issues one word read per clock, so two-word blocks run at
+  half a block per clock per lane.
+* pdl_pack: ``wr_ready_o`` depends combinationally on the scheduler's and the
+  power manager's ready and on the output queue's free count, through about
+  twelve gate levels. It has not been timed on the current RTL.
+* pdl_pack: a row start for an older row of the same context that is
+  committed but whose commit has not been reported yet is accepted.
+* pdl_pwr: a page take that would need a ninth chain bank stalls for good and
+  is flagged as pool empty. An unused bank taken ahead is powered down for one
+  slot at a time.
+* pdl_rc: the path from ``rd_req_valid_i`` and ``rd_req_i`` to
+  ``rd_req_ready_o`` is combinational (check, bank choice and grant), as the
+  rule "ready only in the clock the bank grants" needs. It needs its own
+  input and output delay budget at the block's boundary.
+* pdl_regs: the committed-row query that pdl_pack reads is a combinational
+  multiplexer over 2,176 bits in the large build. It has not been timed.
+* The message model of the cache does not change the cache enable bit, and
+  the cycle model has no invalidation walk, release or enable change. The
+  formal harness of pdl_rc is not part of ``make lint``.
+* The testbench's wake-stall monitor counts a stall when a bank acknowledges
+  while the write port has been held for 16 clocks or more.
+  CNT_LATE_WAKES and IRQ_STATUS.LATE_WAKE are the exact checks.
+* The release, reset and filler-race tests of DR13, DR14, DR15 and DR18 run on
+  the small build only.
+* The target-2 trace runs at 640x360. Which requests were hits is inferred
+  from the traffic, since the ports do not show it.
+
+Not built yet
+-------------
+
+* ``make coverage`` with the 90% line and branch goal and its exclusions. The
+  functional cover points exist (``make -C dv cov``) but are not a CI gate.
+* ``make pnr`` and the gate-level run of the synthesized netlist.

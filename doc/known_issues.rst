@@ -36,6 +36,24 @@ Failing tests
   specification now lets the beat be written or dropped, and the test does not
   yet accept both outcomes.
 
+Mutants
+-------
+
+The units whose rows all fail their tests or are waived run in ``make
+mutants`` (``mutants/ci_units``): pack, regs, loc, dcmp, bsch and rc. The
+others wait for new tests.
+
+* M02 and M03 (pdl_cmp) survive ``pwr_release_rowstart``. Both touch the
+  compressor's record of beats whose slot was ALLOCATED while they were in the
+  pipeline. M03 looks equivalent, because such a beat is discarded in the
+  clock after its slot leaves ALLOCATED, but this has not been proved. M02
+  matters only for a beat accepted before its slot was allocated and released
+  again while the beat was stalled, which no test reaches.
+* M14 (pdl_pwr) survives ``pwr_release_waking``. It only delays the power-down
+  of an unused bank while another slot's release runs, and no test times that.
+* M15 (pdl_pwr) cannot be applied, because its line now occurs twice in
+  ``pdl_pwr.sv``.
+
 Weaknesses
 ----------
 

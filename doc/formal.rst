@@ -86,8 +86,8 @@ both ports answer with two requests in flight (step 12).
    * - ``p_port_limit``
      - ``prove_limit``, abc pdr
      - unbounded
-     - proved
-     - 9 s
+     - proved in 9 s before the install buffer was added; undecided after 10 minutes on the current RTL, so the task moved to ``rc-open``
+     - over 10 min
    * - all three
      - ``bmc``, abc bmc3
      - 16 steps

@@ -21,9 +21,9 @@ Missed figures
    * - Synthesis and timing of both builds at 333 MHz
      - small: WNS +368 ps at the slow corner, on RTL older than the current one; large: not finished (``make synth``)
      - The flow's flat ABC run of the large build (about 825,000 gates) did not finish in 95 minutes, and the area script ran out of memory. The small build must be run again on the current RTL.
-   * - Formal proof of in-order responses and progress for pdl_rc
-     - in-order and progress to 16 steps (abc bmc3), in-flight limit unbounded (``make formal``)
-     - The unbounded order and progress proofs (abc pdr) were undecided after 29 and 35 minutes. They stay in ``make -C formal rc-open``.
+   * - Unbounded formal proofs for pdl_rc
+     - in-order, in-flight limit and progress to 16 steps (abc bmc3, ``make formal``)
+     - The unbounded runs (abc pdr) were undecided after 29 and 35 minutes for order and progress. The in-flight limit was proved unbounded in 9 s before the install buffer was added, and did not converge within 10 minutes on the current RTL. All three stay in ``make -C formal rc-open``.
    * - CI run time of ten minutes
      - see the README (``make ci``)
      - The target-1 run alone is about 3.9 million clocks.

@@ -9,6 +9,7 @@ cover
 prove_order: mode prove
 prove_order: timeout 3600
 prove_limit: mode prove
+prove_limit: timeout 3600
 prove_progress: mode prove
 prove_progress: timeout 3600
 bmc: mode bmc

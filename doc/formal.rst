@@ -109,9 +109,9 @@ both ports answer with two requests in flight (step 12).
      - undecided, stopped at frame 24
      - 35 min
 
-``make -C formal rc`` runs the first three rows and the simulation. The two
-undecided proofs are kept out of it and run by ``make -C formal rc-open``,
-which fails on the time limit of one hour each. Until one of them converges,
+``make -C formal rc`` runs the bmc and cover rows and the simulation. The
+three unbounded proofs are kept out of it and run by ``make -C formal
+rc-open``, which fails on the time limit of one hour each. Until one of them converges,
 order is proved for the first 16 steps after reset only, and progress is
 checked only in simulation, because a wait of 40 clocks is beyond the bmc
 depth. The undecided runs were made on a machine shared with other jobs.

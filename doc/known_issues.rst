@@ -25,8 +25,8 @@ Missed figures
      - in-order, in-flight limit and progress to 16 steps (abc bmc3, ``make formal``)
      - The unbounded runs (abc pdr) were undecided after 29 and 35 minutes for order and progress. The in-flight limit was proved unbounded in 9 s before the install buffer was added, and did not converge within 10 minutes on the current RTL. All three stay in ``make -C formal rc-open``.
    * - CI run time of ten minutes
-     - see the README (``make ci``)
-     - The target-1 run alone is about 3.9 million clocks.
+     - 12 minutes on 8 cores, 80 CPU-minutes (``make ci``)
+     - The target-1 run alone is about 3.9 million clocks, and the mutants rebuild a top-level model each. On a two-core machine the run takes far longer.
 
 Failing tests
 -------------

@@ -71,7 +71,7 @@ path.
 | Latency of a head hit, every port active | at most 8 clocks | 7 clocks | `make test` (`rd_hit_latency`, `rd_dr17`) |
 | Lookups per clock at a 50% miss rate | 2 small, 4 large | 1.86 small, 3.75 large (missed) | `make -C dv/unit/rc test` (`lookup_rate`) |
 | Slow-corner setup slack at 333 MHz, small build | at least 0 | +368 ps, on older RTL | `make synth-small` |
-| CI run time | about 10 minutes | CI_TIME | `make ci` |
+| CI run time (lint, elab, test, mutants, formal) | about 10 minutes | 12 minutes on 8 cores, 80 CPU-minutes; lint, elab and test alone 7 minutes | `.ci/run` (`make ci`) |
 
 The large build has not finished synthesis, and neither layout has been run.
 These and the other open items are in `doc/known_issues.rst`.

@@ -24,7 +24,7 @@ done
 # only if its pass line is printed.
 bench_build() {
   case $1 in
-    pack) echo "make -s -C dv/unit/pack build" ;;
+    pack) echo "make -s -C dv/unit/pack $root_copy/build/vpack/$2/Vpdl_pack_tb" ;;
     loc) echo "make -s -C dv/unit/loc $root_copy/build/locdcmp/$2/Vtb_pdl_loc" ;;
     regs) echo "make -s -C dv/unit/regs $root_copy/build/regs/$2/Vtb_pdl_regs" ;;
     rc) echo "make -s -C dv/unit/rc $root_copy/build/vrc/$2/Vtb_pdl_rc" ;;

@@ -13,6 +13,10 @@ export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export ADDER_MAP_FILE      =
 
+# Keep the unit hierarchy so ABC maps each module once; repeated units (bank
+# queues, lookup banks, port ingresses) share one mapped module.
+export SYNTH_HIERARCHICAL  = 1
+
 # RAM macros picked by the wrappers
 PDL_MACROS                 = fakeram7_256x32 fakeregfile_128x64 fakeregfile_32x46
 export ADDITIONAL_LEFS     = $(foreach m,$(PDL_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)

@@ -36,7 +36,7 @@ foreach unit $units {
   set unit_pins($unit) {}
 }
 foreach pin [all_registers -data_pins] {
-  if {[regexp {^u_rfc\.(u_[a-z]+)\.} [get_full_name $pin] -> unit]
+  if {[regexp {^u_rfc[./](u_[a-z]+)[./]} [get_full_name $pin] -> unit]
       && [info exists unit_pins($unit)]} {
     lappend unit_pins($unit) $pin
   }

@@ -1,6 +1,7 @@
 ROOT      ?= $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build/locdcmp
 JOBS      ?= 2
+COV_DATA  ?= $(ROOT)/build/cov
 RAM_1R1W  ?= $(ROOT)/rtl/pdl_ram_1r1w.sv
 
 RTL = $(ROOT)/rtl/pdl_pkg.sv \
@@ -22,7 +23,12 @@ VFLAGS = --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
          --x-initial unique --x-assign unique \
          -CFLAGS -O1 --top-module tb_pdl_loc $(CURDIR)/lint.vlt
 
-.PHONY: all lint test rate known clean
+# The tests run on models built with line coverage of the RTL (the testbench is left out by
+# the configuration file). The plain models stay for the mutant runs.
+COV_FLAGS = --coverage-line $(ROOT)/dv/scripts/coverage.vlt
+COV_BUILD = $(BUILD_DIR)/cov
+
+.PHONY: all lint test rate known cov-build clean
 
 all: lint test
 
@@ -49,16 +55,33 @@ $(BUILD_DIR)/large/Vtb_pdl_loc: $(RTL) $(TB)
 	mkdir -p $(BUILD_DIR)/large
 	verilator $(VFLAGS) -GLargeBuild=1 --Mdir $(BUILD_DIR)/large $(RTL) $(TB)
 
+$(COV_BUILD)/%/Vtb_pdl_loc: $(RTL) $(TB) $(ROOT)/dv/scripts/coverage.vlt
+	mkdir -p $(COV_BUILD)/$*
+	verilator $(VFLAGS) $(COV_FLAGS) -GLargeBuild=$(if $(filter large,$*),1,0) \
+	  --Mdir $(COV_BUILD)/$* $(RTL) $(TB)
+
+$(COV_BUILD)/rate-%/Vtb_pdl_dcmp_rate: $(RTL) $(CURDIR)/pdl_loc_tb_pkg.sv $(CURDIR)/tb_pdl_dcmp_rate.sv \
+  $(ROOT)/dv/scripts/coverage.vlt
+	mkdir -p $(COV_BUILD)/rate-$*
+	verilator $(subst tb_pdl_loc,tb_pdl_dcmp_rate,$(VFLAGS)) $(COV_FLAGS) \
+	  -GLargeBuild=$(if $(filter large,$*),1,0) --Mdir $(COV_BUILD)/rate-$* $(RTL) \
+	  $(CURDIR)/pdl_loc_tb_pkg.sv $(CURDIR)/tb_pdl_dcmp_rate.sv
+
+cov-build: $(COV_BUILD)/small/Vtb_pdl_loc $(COV_BUILD)/large/Vtb_pdl_loc \
+  $(COV_BUILD)/rate-small/Vtb_pdl_dcmp_rate $(COV_BUILD)/rate-large/Vtb_pdl_dcmp_rate
+
 # Each line of tests.list: name, build, seed, plusargs. Known issues are run by "known".
-test: $(BUILD_DIR)/small/Vtb_pdl_loc $(BUILD_DIR)/large/Vtb_pdl_loc rate
-	BUILD_DIR=$(BUILD_DIR) ./run_tests.sh tests.list
+test: cov-build rate
+	BUILD_DIR=$(COV_BUILD) COV_DIR=$(COV_DATA)/loc ./run_tests.sh tests.list
 
 # Decompressor rate, one block per clock per lane
-rate: $(BUILD_DIR)/rate-small/Vtb_pdl_dcmp_rate $(BUILD_DIR)/rate-large/Vtb_pdl_dcmp_rate
+rate: $(COV_BUILD)/rate-small/Vtb_pdl_dcmp_rate $(COV_BUILD)/rate-large/Vtb_pdl_dcmp_rate
+	mkdir -p $(COV_DATA)/loc
 	set -e; for b in small large; do \
-	  $(BUILD_DIR)/rate-$$b/Vtb_pdl_dcmp_rate +verilator+seed+5101 +verilator+rand+reset+2 \
-	    >$(BUILD_DIR)/rate-$$b.log 2>&1; \
-	  grep -q "^PASS tb_pdl_dcmp_rate" $(BUILD_DIR)/rate-$$b.log && echo "PASS rate-$$b" || \
+	  rm -f $(COV_DATA)/loc/rate.$$b.dat; \
+	  $(COV_BUILD)/rate-$$b/Vtb_pdl_dcmp_rate +verilator+seed+5101 +verilator+rand+reset+2 \
+	    +verilator+coverage+file+$(COV_DATA)/loc/rate.$$b.dat >$(COV_BUILD)/rate-$$b.log 2>&1; \
+	  grep -q "^PASS tb_pdl_dcmp_rate" $(COV_BUILD)/rate-$$b.log && echo "PASS rate-$$b" || \
 	    { echo "FAIL rate-$$b"; exit 1; }; \
 	done
 
@@ -67,4 +90,4 @@ known: $(BUILD_DIR)/small/Vtb_pdl_loc $(BUILD_DIR)/large/Vtb_pdl_loc
 
 clean:
 	rm -rf $(BUILD_DIR)/small $(BUILD_DIR)/large $(BUILD_DIR)/rate-small $(BUILD_DIR)/rate-large \
-	  $(BUILD_DIR)/*.log
+	  $(COV_BUILD) $(BUILD_DIR)/*.log

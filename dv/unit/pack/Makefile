@@ -1,6 +1,7 @@
 ROOT  := $(abspath ../../..)
 BUILD := $(ROOT)/build/vpack
 VERILATOR ?= verilator
+COV_DATA ?= $(ROOT)/build/cov
 
 SOURCES := $(ROOT)/rtl/pdl_pkg.sv $(ROOT)/rtl/pdl_fifo.sv $(wildcard $(ROOT)/rtl/pdl_pack*.sv) \
            $(ROOT)/dv/env/pdl_ref_pkg.sv pdl_pack_tb_pkg.sv pdl_pack_tb.sv
@@ -8,7 +9,11 @@ VFLAGS  := --binary --timing --assert -j 2 --top-module pdl_pack_tb \
            --x-initial unique --x-assign unique -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
            -I$(ROOT)/dv/env -I$(ROOT)/rtl
 
-.PHONY: build run clean
+# The tests run on models built with line coverage of the RTL (the testbench is left out by
+# the configuration file). The plain models stay for the mutant runs.
+COV_FLAGS := --coverage-line $(ROOT)/dv/scripts/coverage.vlt
+
+.PHONY: build cov-build run clean
 
 build: $(BUILD)/small/Vpdl_pack_tb $(BUILD)/large/Vpdl_pack_tb
 
@@ -20,9 +25,16 @@ $(BUILD)/large/Vpdl_pack_tb: $(SOURCES) $(ROOT)/dv/env/pdl_ref_model.sv
 	mkdir -p $(BUILD)
 	$(VERILATOR) $(VFLAGS) -GLarge=1 --Mdir $(BUILD)/large -o Vpdl_pack_tb $(SOURCES) > $(BUILD)/large.log 2>&1 || (tail -40 $(BUILD)/large.log; false)
 
+cov-build: $(BUILD)/cov/small/Vpdl_pack_tb $(BUILD)/cov/large/Vpdl_pack_tb
+
+$(BUILD)/cov/%/Vpdl_pack_tb: $(SOURCES) $(ROOT)/dv/env/pdl_ref_model.sv $(ROOT)/dv/scripts/coverage.vlt
+	mkdir -p $(BUILD)/cov
+	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -GLarge=$(if $(filter large,$*),1,0) --Mdir $(BUILD)/cov/$* \
+	  -o Vpdl_pack_tb $(SOURCES) > $(BUILD)/cov/$*.log 2>&1 || (tail -40 $(BUILD)/cov/$*.log; false)
+
 # Every line of tests.list; known issues run but do not fail the target
-run: build
-	./run_tests.sh $(BUILD) tests.list
+run: cov-build
+	./run_tests.sh $(BUILD)/cov tests.list $(COV_DATA)/pack
 
 clean:
-	rm -rf $(BUILD)/small $(BUILD)/large
+	rm -rf $(BUILD)/small $(BUILD)/large $(BUILD)/cov

@@ -5,7 +5,9 @@
 set -u
 build=$1
 list=$2
+coverage=${3:-}
 mkdir -p "$build/logs"
+[ -n "$coverage" ] && mkdir -p "$coverage"
 passed=0
 failed=0
 known=0
@@ -16,8 +18,14 @@ while read -r target test seed status; do
   esac
   log="$build/logs/$target-$test-$seed.log"
   sim="$build/$target/Vpdl_pack_tb"
+  data=
+  if [ -n "$coverage" ]; then
+    rm -f "$coverage/$target-$test-$seed.dat"
+    data=+verilator+coverage+file+$coverage/$target-$test-$seed.dat
+  fi
+  # shellcheck disable=SC2086
   if [ -x "$sim" ] && "$sim" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
-      +verilator+rand+reset+2 > "$log" 2>&1 && grep -q '^TEST PASSED' "$log"; then
+      +verilator+rand+reset+2 $data > "$log" 2>&1 && grep -q '^TEST PASSED' "$log"; then
     result=PASS
   else
     result=FAIL

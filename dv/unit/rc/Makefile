@@ -1,6 +1,7 @@
 ROOT      ?= $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build/vrc
 JOBS      ?= 2
+COV_DATA  ?= $(ROOT)/build/cov
 
 RTL = $(ROOT)/rtl/pdl_pkg.sv \
       $(ROOT)/rtl/pdl_fifo.sv \
@@ -19,7 +20,11 @@ VFLAGS = --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
          --x-initial unique --x-assign unique \
          -CFLAGS -O1 --top-module tb_pdl_rc -I$(CURDIR)
 
-.PHONY: all lint test known build clean
+# The tests run on models built with line coverage of the RTL (the testbench is left out by
+# the configuration file). The plain models stay for the mutant runs.
+COV_FLAGS = --coverage-line $(ROOT)/dv/scripts/coverage.vlt
+
+.PHONY: all lint test known build cov-build clean
 
 all: lint test
 
@@ -34,18 +39,26 @@ lint:
 
 build: $(BUILD_DIR)/small/Vtb_pdl_rc $(BUILD_DIR)/large/Vtb_pdl_rc
 
+cov-build: $(BUILD_DIR)/cov/small/Vtb_pdl_rc $(BUILD_DIR)/cov/large/Vtb_pdl_rc
+
 $(BUILD_DIR)/%/Vtb_pdl_rc: $(RTL) $(TB_DEPS)
 	mkdir -p $(BUILD_DIR)/$*
 	verilator $(VFLAGS) -GLargeBuild=$(if $(filter large,$*),1,0) --Mdir $(BUILD_DIR)/$* \
 	  $(RTL) $(TB) > $(BUILD_DIR)/$*.build.log 2>&1 || { tail -40 $(BUILD_DIR)/$*.build.log; exit 1; }
 
+$(BUILD_DIR)/cov/%/Vtb_pdl_rc: $(RTL) $(TB_DEPS) $(ROOT)/dv/scripts/coverage.vlt
+	mkdir -p $(BUILD_DIR)/cov/$*
+	verilator $(VFLAGS) $(COV_FLAGS) -GLargeBuild=$(if $(filter large,$*),1,0) \
+	  --Mdir $(BUILD_DIR)/cov/$* $(RTL) $(TB) > $(BUILD_DIR)/cov/$*.build.log 2>&1 || \
+	  { tail -40 $(BUILD_DIR)/cov/$*.build.log; exit 1; }
+
 # Each line of a list: name, build, seed, clock budget, plusargs
-test: build
-	BUILD_DIR=$(BUILD_DIR) ./run_tests.sh tests.list
+test: cov-build
+	BUILD_DIR=$(BUILD_DIR)/cov COV_DIR=$(COV_DATA)/rc ./run_tests.sh tests.list
 
 # Known failures, kept out of test
 known: build
 	BUILD_DIR=$(BUILD_DIR) ./run_tests.sh known.list
 
 clean:
-	rm -rf $(BUILD_DIR)/small $(BUILD_DIR)/large $(BUILD_DIR)/*.log
+	rm -rf $(BUILD_DIR)/small $(BUILD_DIR)/large $(BUILD_DIR)/cov $(BUILD_DIR)/*.log

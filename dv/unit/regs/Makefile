@@ -3,6 +3,7 @@ BUILD_DIR ?= $(ROOT)/build/regs
 JOBS      ?= 2
 SEED_SMALL ?= 1101
 SEED_LARGE ?= 2202
+COV_DATA  ?= $(ROOT)/build/cov
 
 RTL = $(ROOT)/rtl/pdl_pkg.sv \
       $(ROOT)/rtl/pdl_fifo.sv \
@@ -20,6 +21,10 @@ VFLAGS = --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
          -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
          --x-initial unique --x-assign unique \
          -CFLAGS -I$(ROOT)/sw -CFLAGS -O1 --top-module tb_pdl_regs
+
+# The tests run on models built with line coverage of the RTL (the testbench is left out by
+# the configuration file). The plain models stay for the mutant runs.
+COV_FLAGS = --coverage-line $(ROOT)/dv/scripts/coverage.vlt
 
 .PHONY: all lint test test-small test-large clean
 
@@ -39,13 +44,17 @@ $(BUILD_DIR)/large/Vtb_pdl_regs: $(RTL) $(TB) $(ROOT)/sw/pdl_regs.h
 	mkdir -p $(BUILD_DIR)/large
 	verilator $(VFLAGS) -GLargeBuild=1 --Mdir $(BUILD_DIR)/large $(RTL) $(TB)
 
-test-small: $(BUILD_DIR)/small/Vtb_pdl_regs
-	$< +verilator+seed+$(SEED_SMALL) +verilator+rand+reset+2 | tee $(BUILD_DIR)/small.log
-	grep -q "^PASS tb_pdl_regs" $(BUILD_DIR)/small.log
+$(BUILD_DIR)/cov/%/Vtb_pdl_regs: $(RTL) $(TB) $(ROOT)/sw/pdl_regs.h $(ROOT)/dv/scripts/coverage.vlt
+	mkdir -p $(BUILD_DIR)/cov/$*
+	verilator $(VFLAGS) $(COV_FLAGS) -GLargeBuild=$(if $(filter large,$*),1,0) \
+	  --Mdir $(BUILD_DIR)/cov/$* $(RTL) $(TB)
 
-test-large: $(BUILD_DIR)/large/Vtb_pdl_regs
-	$< +verilator+seed+$(SEED_LARGE) +verilator+rand+reset+2 | tee $(BUILD_DIR)/large.log
-	grep -q "^PASS tb_pdl_regs" $(BUILD_DIR)/large.log
+test-small test-large: test-%: $(BUILD_DIR)/cov/%/Vtb_pdl_regs
+	mkdir -p $(COV_DATA)/regs
+	rm -f $(COV_DATA)/regs/$*.dat
+	$< +verilator+seed+$(SEED_$(shell echo $* | tr a-z A-Z)) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(COV_DATA)/regs/$*.dat | tee $(BUILD_DIR)/$*.log
+	grep -q "^PASS tb_pdl_regs" $(BUILD_DIR)/$*.log
 
 clean:
-	rm -rf $(BUILD_DIR)/small $(BUILD_DIR)/large $(BUILD_DIR)/*.log
+	rm -rf $(BUILD_DIR)/small $(BUILD_DIR)/large $(BUILD_DIR)/cov $(BUILD_DIR)/*.log

@@ -3,7 +3,8 @@ VERILATOR ?= verilator
 JOBS      ?= 2
 VTOP      ?= $(ROOT)/build/vtop
 TOP_BUILDS ?= small large
-TEST_LISTS ?= top_tests.list rd_tests.list pwr_tests.list life_tests.list
+TEST_LISTS ?= top_tests.list rd_tests.list pwr_tests.list life_tests.list cov_tests.list
+COV_DATA  ?= $(ROOT)/build/cov
 
 # The build's file list when there is one, else every unit in rtl/
 RTL_PKG   := $(ROOT)/rtl/pdl_pkg.sv
@@ -26,6 +27,11 @@ VFLAGS := --binary -j $(JOBS) --top-module pdl_tb --timescale 1ns/1ps \
 	-I$(ROOT)/rtl -I$(ROOT)/dv/env -I$(ROOT)/dv/tests \
 	-CFLAGS -O2
 
+# The tests run on coverage models: line coverage of the RTL (the configuration file leaves
+# the testbench out) and the test plan's covergroups. The plain models are for top-run and
+# the mutant runs.
+COV_VFLAGS := --coverage-line --coverage-user +define+PDL_COVERAGE $(ROOT)/dv/scripts/coverage.vlt
+
 define_small :=
 define_large := +define+PDL_BUILD_LARGE
 
@@ -34,7 +40,7 @@ size_large := 3840 2176
 
 .PHONY: top-build top-content top-test top-run
 
-top-build: $(foreach build,$(TOP_BUILDS),$(VTOP)/$(build)/Vpdl_tb)
+top-build: $(foreach build,$(TOP_BUILDS),$(VTOP)/$(build)/cov/Vpdl_tb)
 
 $(VTOP)/%/Vpdl_tb: $(RTL_PKG) $(RTL_UNITS) $(TB_DEPS)
 	mkdir -p $(VTOP)/$*
@@ -42,15 +48,22 @@ $(VTOP)/%/Vpdl_tb: $(RTL_PKG) $(RTL_UNITS) $(TB_DEPS)
 		$(call RTL_FILES,$*) $(TB_SOURCES) > $(VTOP)/$*/build.log 2>&1 || \
 		{ tail -40 $(VTOP)/$*/build.log; exit 1; }
 
+$(VTOP)/%/cov/Vpdl_tb: $(RTL_PKG) $(RTL_UNITS) $(TB_DEPS) $(ROOT)/dv/scripts/coverage.vlt
+	mkdir -p $(VTOP)/$*/cov
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(define_$*) -Mdir $(VTOP)/$*/cov/obj \
+		-o ../Vpdl_tb $(call RTL_FILES,$*) $(TB_SOURCES) > $(VTOP)/$*/cov/build.log 2>&1 || \
+		{ tail -40 $(VTOP)/$*/cov/build.log; exit 1; }
+
 top-content: $(foreach build,$(TOP_BUILDS),$(VTOP)/content/$(build)/mandelbrot_10.yuv)
 
 $(VTOP)/content/%/mandelbrot_10.yuv: $(ROOT)/dv/scripts/gen_content.sh
 	$(ROOT)/dv/scripts/gen_content.sh $(VTOP)/content/$* $(size_$*)
 
-# Every test of the list on the chosen builds, two at a time
+# Every test of the lists on the chosen builds, JOBS at a time, each writing its coverage data
 top-test: top-build top-content
 	cat $(addprefix $(ROOT)/dv/tests/,$(TEST_LISTS)) > $(VTOP)/all_tests.list
-	$(ROOT)/dv/scripts/run_top_tests.sh $(VTOP)/all_tests.list $(VTOP) "$(TOP_BUILDS)" $(JOBS)
+	$(ROOT)/dv/scripts/run_top_tests.sh $(VTOP)/all_tests.list $(VTOP) "$(TOP_BUILDS)" $(JOBS) \
+		$(COV_DATA)/top
 
 # One test: make -f dv/tb.mk top-run BUILD=small TEST=wr_errors SEED=1 BUDGET=100000
 top-run: $(VTOP)/$(BUILD)/Vpdl_tb $(VTOP)/content/$(BUILD)/mandelbrot_10.yuv

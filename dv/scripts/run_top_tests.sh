@@ -1,10 +1,15 @@
 #!/usr/bin/env bash
 set -uo pipefail
 
-list=${1:?usage: run_top_tests.sh LIST VTOP BUILDS [JOBS]}
+list=${1:?usage: run_top_tests.sh LIST VTOP BUILDS [JOBS [COVERAGE_DIR]]}
 vtop=${2:?build folder}
 builds=${3:?builds}
 jobs=${4:-2}
+
+# With a coverage folder the tests run on the coverage models, one data file per test
+coverage=${5:-}
+model=Vpdl_tb
+[ -n "$coverage" ] && model=cov/Vpdl_tb
 
 runs=$(mktemp)
 trap 'rm -f "$runs"' EXIT
@@ -17,13 +22,18 @@ done < "$list"
 
 run_one() {
   local build=$1 test=$2 seed=$3 budget=$4
-  local logs=$vtop/$build/logs
+  local logs=$vtop/$build/logs data=()
   mkdir -p "$logs"
-  "$vtop/$build/Vpdl_tb" +test="$test" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +budget="$budget" +content="$vtop/content/$build" > "$logs/$test.log" 2>&1
+  if [ -n "$coverage" ]; then
+    mkdir -p "$coverage/$build"
+    rm -f "$coverage/$build/$test.$seed.dat"
+    data=(+verilator+coverage+file+"$coverage/$build/$test.$seed.dat")
+  fi
+  "$vtop/$build/$model" +test="$test" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +budget="$budget" +content="$vtop/content/$build" "${data[@]}" > "$logs/$test.log" 2>&1
 }
 export -f run_one
-export vtop
+export vtop coverage model
 
 if [ ! -s "$runs" ]; then
   echo "run_top_tests: no test of builds '$builds' in $list" >&2

@@ -4,6 +4,8 @@ package pdl_top_tests_pkg;
   import pdl_ref_pkg::*;
   import pdl_env_pkg::*;
 
+  typedef class pdl_cov_tests;
+
   class pdl_top_test;
     pdl_env        env;
     pdl_host       host;
@@ -558,7 +560,9 @@ package pdl_top_tests_pkg;
         "wr_backpressure": backpressure_test(640, 368, large_build);
         "wr_reset": reset_test(32, 960, 544, large_build);
         "wr_cfg_hold": cfg_hold_test(640, 360, large_build);
-        default: pdl_log::error($sformatf("unknown test %s", env.test_name));
+        default:
+        if (env.test_name.substr(0, 3) == "cov_") pdl_cov_tests::start(env);
+        else pdl_log::error($sformatf("unknown test %s", env.test_name));
       endcase
     endtask
   endclass
@@ -566,5 +570,6 @@ package pdl_top_tests_pkg;
   `include "pdl_rd_tests.svh"
   `include "pdl_pwr_tests.svh"
   `include "pdl_life_tests.svh"
+  `include "pdl_cov_tests.svh"
 
 endpackage

@@ -7,12 +7,13 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-# README test command: the checks first, then the mutants and proofs that build on them
+# README test command: the checks first, the coverage of the tests, then the mutants and proofs
 ci:
 	$(MAKE) lint elab test
+	$(MAKE) coverage
 	$(MAKE) mutants formal
 
-.PHONY: all ci lint elab test model formal mutants synth clean
+.PHONY: all ci lint elab test coverage model formal mutants synth clean
 
 all: lint elab test
 
@@ -33,6 +34,10 @@ elab-%:
 # TESTS
 test:
 	$(MAKE) -C dv test JOBS=$(JOBS)
+
+# COVERAGE OF THE LAST TEST RUN
+coverage:
+	$(MAKE) -f dv/cov.mk coverage
 
 # MUTANTS (the units listed in mutants/ci_units)
 mutants:

@@ -3,7 +3,7 @@
 ROOT := $(abspath ..)
 JOBS ?= 2
 
-.PHONY: test unit top model-selftest pack regs loc rc cov
+.PHONY: test unit top model-selftest pack regs loc rc coverage
 
 test: unit top
 
@@ -27,6 +27,6 @@ rc:
 top:
 	$(MAKE) -C $(ROOT) -f dv/tb.mk top-test JOBS=$(JOBS)
 
-# Functional coverage of the top-level lists (not a CI gate yet)
-cov:
-	$(MAKE) -C $(ROOT) -f dv/cov.mk cov-report JOBS=$(JOBS)
+# Line, branch and covergroup coverage of the runs of test
+coverage:
+	$(MAKE) -C $(ROOT) -f dv/cov.mk coverage

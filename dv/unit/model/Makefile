@@ -10,6 +10,7 @@ SOURCES := $(ROOT)/rtl/pdl_pkg.sv $(ROOT)/dv/env/pdl_ref_pkg.sv pdl_ref_selftest
 build: $(SIM)
 
 $(SIM): $(SOURCES) $(ROOT)/dv/env/pdl_ref_model.sv
+	mkdir -p $(BUILD)
 	$(VERILATOR) --binary -j 2 --top-module pdl_ref_selftest -Wno-fatal -Wno-WIDTHTRUNC \
 	  -Wno-WIDTHEXPAND -I$(ROOT)/dv/env --Mdir $(BUILD) -o Vpdl_ref_selftest $(SOURCES)
 

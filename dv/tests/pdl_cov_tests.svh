@@ -71,9 +71,44 @@
       release_all();
     endtask
 
+    // RELEASE with a few reads of the slot accepted and not yet answered.
+    // They complete normally, and the slot is freed after them.
+    task release_some_reads_test();
+      pdl_geometry geometry = new(16, 256, 128, 0);
+      pdl_picture image;
+      int unsigned rows[$], contexts[$];
+      int unsigned in_flight, same_clock;
+      start_reads(geometry);
+      image = picture("image", geometry, pdl_picture::ContentRandom);
+      open_slot(6);
+      all_rows(geometry, rows);
+      all_contexts(contexts);
+      assign_rows(6, geometry, image, contexts, rows, 1);
+      wr.run();
+      scoreboard.wait_watermark(6, drain_timeout);
+
+      // Port 0 takes its responses slowly
+      rd.rsp_ready_percent = 2;
+      repeat (12) rd.add(0, random_block(6));
+      env.wait_cycles(100);
+      release_now(6, in_flight, same_clock);
+      pdl_log::info($sformatf("slot 6 released with %0d reads in flight", in_flight));
+      if (in_flight == 0 || in_flight > 31)
+        pdl_log::error($sformatf("stimulus: %0d reads in flight at the release, not 1 to 31",
+                                 in_flight));
+      rd.rsp_ready_percent = 70;
+      drain(100_000);
+      wait_released(6);
+      irq_allowed[IrqReleased] = 1;
+      check_all();
+      close_reads(0);
+      release_all();
+    endtask
+
     task run_cov();
       case (env.test_name)
         "cov_alloc_empty_pool": alloc_empty_pool_test();
+        "cov_release_some_reads": release_some_reads_test();
         default: pdl_log::error($sformatf("unknown test %s", env.test_name));
       endcase
     endtask

@@ -717,3 +717,102 @@ task automatic test_reset_traffic();
     drain("traffic after reset");
   end
 endtask
+
+// LOOKUP RATE, ALL HITS
+// Every port always offers a warm block and takes every response. Each port walks the warm
+// blocks in raster order from its own start, so its requests go to the lookup banks in turn,
+// as the windows of a motion-compensation fetch do. After a warm-up the lookups are counted
+// over a long window, from the hit and miss counter outputs and as requests accepted at the
+// ports, and every lookup bank must serve one lookup in every clock. With +random_blocks each
+// request picks a warm block at random and the figure is only reported, because a run of
+// requests to one lookup bank fills the in-order reorder buffers and leaves the others idle.
+task automatic test_lookup_rate_hits();
+  pdl_rd_req_t warm_set[$];
+  int unsigned window;
+  int unsigned warmup;
+  bit          running = 1;
+  bit          random_blocks;
+  int unsigned next[Ports];
+
+  random_blocks = $test$plusargs("random_blocks");
+  if (!$value$plusargs("window=%d", window)) window = 20000;
+  if (!$value$plusargs("warmup=%d", warmup)) warmup = 200;
+  allocate(0, picture.rows());
+  for (int i = 0; i < 64 * Lanes; i++) warm_set.push_back(fresh_block(0));
+  warm(warm_set);
+  foreach (driver[p]) driver[p].idle_percent = 0;
+  foreach (next[p]) next[p] = p * 97;
+  response_percent = 100;
+
+  fork
+    // Keep every port offering
+    while (running) begin
+      for (int p = 0; p < Ports; p++)
+        while (driver[p].items.size() < 2 * RobDepth) begin
+          if (random_blocks) driver[p].push(warm_set[$urandom % warm_set.size()]);
+          else driver[p].push(warm_set[next[p]++ % warm_set.size()]);
+        end
+      clocks(1);
+    end
+
+    begin
+      longint lookups_start;
+      longint accepted_start;
+      longint responses_start;
+      longint misses_start;
+      longint lookups;
+      longint accepted;
+      longint answered;
+      longint previous;
+      longint short_clocks = 0;
+      longint fewest = Lanes;
+      longint slack = longint'(Ports) * RobDepth;  // requests accepted and not yet looked up
+      longint required = longint'(Lanes) * window;
+      string  shape = random_blocks ? "random" : "raster-order";
+
+      clocks(warmup);
+      lookups_start = dut_hits + dut_misses;
+      accepted_start = accepted_total;
+      responses_start = responses;
+      misses_start = responder.misses;
+      previous = lookups_start;
+      for (int i = 0; i < window; i++) begin
+        longint now;
+        clocks(1);
+        now = dut_hits + dut_misses;
+        if (now - previous < Lanes) short_clocks++;
+        if (now - previous < fewest) fewest = now - previous;
+        previous = now;
+      end
+      lookups = previous - lookups_start;
+      accepted = accepted_total - accepted_start;
+      answered = responses - responses_start;
+
+      $display("INFO %s: %s blocks, %0d clocks after %0d of warm-up, lookups per clock %.3f (counters), %.3f accepted, %.3f answered (requirement %0d)",
+               test_name, shape, window, warmup,
+               real'(lookups) / real'(window), real'(accepted) / real'(window),
+               real'(answered) / real'(window), Lanes);
+      $display("INFO %s: %0d clocks with fewer than %0d lookups, fewest %0d", test_name,
+               short_clocks, Lanes, fewest);
+      if (responder.misses != misses_start)
+        fail($sformatf("%0d misses in a window of warm blocks", responder.misses - misses_start));
+      if (lookups > required)
+        fail($sformatf("%0d lookups counted in %0d clocks, more than one per lookup bank and clock",
+                       lookups, window));
+      if (accepted < lookups - slack || accepted > lookups + slack)
+        fail($sformatf("%0d requests accepted in %0d clocks, %0d lookups counted", accepted,
+                       window, lookups));
+      if (answered < lookups - slack || answered > lookups + slack)
+        fail($sformatf("%0d responses in %0d clocks, %0d lookups counted", answered, window,
+                       lookups));
+      if (!random_blocks && lookups < required)
+        fail($sformatf("%0d lookups in %0d clocks, %0d required", lookups, window, required));
+      if (!random_blocks && accepted < required - slack)
+        fail($sformatf("%0d requests accepted in %0d clocks, %0d required", accepted, window,
+                       required));
+      running = 0;
+    end
+  join
+
+  drain("lookup rate with all hits");
+endtask

@@ -597,6 +597,7 @@ module tb_pdl_rc;
       "release_in_flight": test_release_in_flight();
       "cache_disable": test_cache_disable();
       "lookup_rate": test_lookup_rate();
+      "lookup_rate_hits": test_lookup_rate_hits();
       "reset_traffic": test_reset_traffic();
       "mixed_lifecycle": test_mixed_lifecycle();
       "stalled_port": test_stalled_port();

@@ -6,6 +6,8 @@ class pdl_rd_trace;
   int unsigned num_ports;
   int unsigned ref_slots[2];
   bit          smooth;
+  int unsigned band_first = 0;  // first CTU row of the walk
+  int unsigned band_rows = 0;  // CTU rows walked, 0 for the whole picture
 
   localparam int NodeSpacing = 64;
   localparam int GlobalRange = 32 * 4;
@@ -28,6 +30,7 @@ class pdl_rd_trace;
   longint unsigned total = 0;
   int          vector_min = 0;
   int          vector_max = 0;
+  int          last_line = 0;  // lowest reference luma line read
 
   function new(int unsigned width, int unsigned height, int unsigned num_ports,
                int unsigned first_slot, int unsigned second_slot, bit smooth);
@@ -116,6 +119,8 @@ class pdl_rd_trace;
     pdl_rd_req_t request;
     first_x = clip(first_x, 0, plane_width - 1);
     first_y = clip(first_y, 0, plane_height - 1);
+    if (plane == 0 && last_y > last_line) last_line = last_y;
+    if (plane != 0 && 2 * last_y + 1 > last_line) last_line = 2 * last_y + 1;
     for (int y = first_y / 4; y <= last_y / 4; y++) begin
       for (int x = first_x / 4; x <= last_x / 4; x++) begin
         request.slot = SlotW'(slot);
@@ -126,6 +131,15 @@ class pdl_rd_trace;
         total++;
       end
     end
+  endfunction
+
+  // Lowest reference luma line that a window of the walk can reach. A luma window ends 4
+  // lines below its block and a chroma window 3 luma lines below, moved by the vector.
+  function int line_limit();
+    int reach = smooth ? GlobalRange + LocalRange + JitterRange : VectorLimit;
+    int band_end = band_rows == 0 ? int'(height) : int'(band_first + band_rows) * 64;
+    if (reach > VectorLimit) reach = VectorLimit;
+    return clip(band_end + 3 + (reach + 3) / 4, 0, int'(height) - 1);
   endfunction
 
   function void prediction_block(int unsigned port, int x, int y, int size, int region_x,
@@ -144,8 +158,9 @@ class pdl_rd_trace;
   function void build();
     int unsigned port = 0;
     int region_x, region_y, x, y;
+    int band_end = band_rows == 0 ? int'(height) : int'(band_first + band_rows) * 64;
     draw_field();
-    for (int ctu_y = 0; ctu_y < int'(height); ctu_y += 64) begin
+    for (int ctu_y = int'(band_first) * 64; ctu_y < int'(height) && ctu_y < band_end; ctu_y += 64) begin
       for (int ctu_x = 0; ctu_x < int'(width); ctu_x += 64) begin
         for (int k = 0; k < 16; k++) begin
           region_x = ctu_x + 16 * ((k & 1) | ((k >> 1) & 2));

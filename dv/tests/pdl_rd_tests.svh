@@ -715,9 +715,9 @@
 
     // Target 2: bank word reads of one trace with the cache off and on
     task trace_pass(pdl_rd_trace trace, bit cache_enable, output longint unsigned table_reads,
-                    output longint unsigned data_reads);
+                    output longint unsigned data_reads, output real lookup_rate);
       logic [31:0] table_count, data_count, hits, misses, accepted;
-      longint unsigned start;
+      longint unsigned start, clocks;
       host.apb.write(RegCtrl, cache_enable);
       host.apb.write(RegCntCtrl, 1);
       rd.clear_bank_counts();
@@ -727,6 +727,7 @@
       for (int p = 0; p < int'(NumPorts); p++)
         for (int i = 0; i < trace.requests[p].size(); i++) rd.add(p, trace.requests[p][i]);
       drain(3_000_000);
+      clocks = pdl_log::cycle - start;
       env.wait_cycles(64);
       rd.count_banks = 0;
       table_reads = rd.table_reads;
@@ -741,25 +742,51 @@
                                  table_count, data_count, table_reads, data_reads));
       if (accepted != 32'(trace.total))
         pdl_log::error($sformatf("CNT_RD_REQS %0d for a trace of %0d", accepted, trace.total));
+      if (rd.requests - requests_base != trace.total)
+        pdl_log::error($sformatf("%0d requests accepted for a trace of %0d",
+                                 rd.requests - requests_base, trace.total));
+      lookup_rate = real'(longint'(hits) + longint'(misses)) / real'(clocks);
       pdl_log::info($sformatf("cache %s: %0d requests in %0d clocks, %0d table and %0d data word reads, %0d hits, %0d misses",
-                              cache_enable ? "on" : "off", trace.total,
-                              pdl_log::cycle - start, table_reads, data_reads, hits, misses));
+                              cache_enable ? "on" : "off", trace.total, clocks, table_reads,
+                              data_reads, hits, misses));
+      pdl_log::info($sformatf("cache %s: %0.2f lookups per clock (CNT_HITS and CNT_MISSES), %0.2f requests accepted per clock",
+                              cache_enable ? "on" : "off", lookup_rate,
+                              real'(trace.total) / real'(clocks)));
     endtask
 
-    task trace_test(bit smooth);
-      pdl_geometry geometry = new(64, 640, 360, 0);
+    // The trace over the whole picture, or over a band of CTU rows of a full-size picture. For
+    // a band only the reference rows that its windows reach are written, since reads of a row
+    // below the watermark are served while later rows are still uncommitted.
+    task trace_test(bit smooth, int unsigned width, int unsigned height, bit bd10,
+                    int unsigned band_first = 0, int unsigned band_rows = 0);
+      pdl_geometry geometry = new(64, width, height, bd10);
       pdl_rd_trace trace;
       pdl_slot_view view;
-      int unsigned slot_list[$];
+      int unsigned slot_list[$], rows[$], contexts[$];
       pdl_picture images[$];
       longint unsigned off_table, off_data, on_table, on_data;
-      real ratio;
+      int unsigned written_rows;
+      real ratio, off_rate, on_rate;
+      string name;
       start_reads(geometry);
+      trace = new(width, height, NumPorts, 1, 2, smooth);
+      trace.band_first = band_first;
+      trace.band_rows = band_rows;
+      written_rows = band_rows == 0 ? geometry.height_ctus : trace.line_limit() / 64 + 1;
+
       slot_list.push_back(1);
       slot_list.push_back(2);
       images.push_back(picture("first", geometry, pdl_picture::ContentImage, "mandelbrot"));
       images.push_back(picture("second", geometry, pdl_picture::ContentImage, "testsrc2"));
-      write_pictures(geometry, slot_list, images);
+      foreach (slot_list[i]) open_slot(slot_list[i], i == slot_list.size() - 1);
+      all_rows(geometry, rows, 0, written_rows - 1);
+      foreach (slot_list[i]) begin
+        contexts.delete();
+        for (int c = i; c < int'(NumCtx); c += slot_list.size()) contexts.push_back(c);
+        assign_rows(slot_list[i], geometry, images[i], contexts, rows, 1);
+      end
+      wr.run();
+      check_all();
       foreach (slot_list[i]) begin
         host.read_slot(slot_list[i], view);
         rd.table_bank[view.bank[0]] = 1;
@@ -768,22 +795,31 @@
       rd.bank_vif = env.bank_vif;
       rd.rsp_ready_percent = 100;
 
-      trace = new(640, 360, NumPorts, 1, 2, smooth);
       trace.build();
-      pdl_log::info($sformatf("%s trace: %0d blocks of 16x16, %0d of 8x8, %0d requests, vectors %0d to %0d quarter samples",
-                              smooth ? "smooth" : "independent", trace.blocks_16, trace.blocks_8,
-                              trace.total, trace.vector_min, trace.vector_max));
-      trace_pass(trace, 0, off_table, off_data);
-      trace_pass(trace, 1, on_table, on_data);
+      if (trace.last_line > trace.line_limit())
+        pdl_log::error($sformatf("trace reads luma line %0d, beyond its limit %0d", trace.last_line,
+                                 trace.line_limit()));
+      pdl_log::info($sformatf("%s trace over CTU rows %0d to %0d of %0dx%0d: %0d blocks of 16x16, %0d of 8x8, %0d requests, vectors %0d to %0d quarter samples, reference rows 0 to %0d written",
+                              smooth ? "smooth" : "independent", band_first,
+                              band_rows == 0 ? geometry.height_ctus - 1 : band_first + band_rows - 1,
+                              width, height, trace.blocks_16, trace.blocks_8, trace.total,
+                              trace.vector_min, trace.vector_max, written_rows - 1));
+
+      trace_pass(trace, 0, off_table, off_data, off_rate);
+      trace_pass(trace, 1, on_table, on_data, on_rate);
       if (on_table + on_data == 0) begin
         pdl_log::error("no bank word read with the cache enabled");
         ratio = 0.0;
       end else begin
         ratio = real'(off_table + off_data) / real'(on_table + on_data);
       end
-      $display("TARGET2 %s %s reads off %0d (table %0d data %0d) on %0d (table %0d data %0d) ratio %0.2f",
-               BuildName, smooth ? "smooth" : "random", off_table + off_data, off_table, off_data,
+      name = smooth ? "smooth" : "random";
+      if (band_rows != 0) name = {name, "_band"};
+      $display("TARGET2 %s %s %0dx%0d reads off %0d (table %0d data %0d) on %0d (table %0d data %0d) ratio %0.2f",
+               BuildName, name, width, height, off_table + off_data, off_table, off_data,
                on_table + on_data, on_table, on_data, ratio);
+      $display("LOOKUPS %s %s %0dx%0d per clock with the cache on %0.2f, off %0.2f", BuildName,
+               name, width, height, on_rate, off_rate);
       if (smooth && ratio < 2.0)
         pdl_log::error($sformatf("target 2 missed: the cache cuts bank word reads %0.2f times, 2 required",
                                  ratio));
@@ -898,8 +934,10 @@
         "rd_hit_latency_bank": hit_latency_bank_test(640, 360, large_build);
         "rd_reset": reset_test(640, 360, large_build);
         "rd_release_traffic": release_traffic_test(640, 360, large_build);
-        "rd_trace_smooth": trace_test(1);
-        "rd_trace_random": trace_test(0);
+        "rd_trace_smooth": trace_test(1, 640, 360, 0);
+        "rd_trace_random": trace_test(0, 640, 360, 0);
+        "rd_trace_full": trace_test(1, large_build ? 3840 : 1920, large_build ? 2160 : 1080,
+                                    large_build, 1, 4);
         default: super.run();
       endcase
     endtask

@@ -807,6 +807,8 @@ task automatic test_lookup_rate_hits();
                        lookups));
       if (!random_blocks && lookups < required)
         fail($sformatf("%0d lookups in %0d clocks, %0d required", lookups, window, required));
+      if (!random_blocks && short_clocks != 0)
+        fail($sformatf("%0d clocks of the window with fewer than %0d lookups", short_clocks, Lanes));
       if (!random_blocks && accepted < required - slack)
         fail($sformatf("%0d requests accepted in %0d clocks, %0d required", accepted, window,
                        required));

@@ -18,6 +18,9 @@ Missed figures
    * - Cache lookups per clock at a 50% miss rate (2 small, 4 large)
      - 1.86 small, 3.75 large (``make -C dv/unit/rc test``, test ``lookup_rate``)
      - Two designs were measured (1.76 and 3.51 first, then the install buffer). The limit is now the 8 MSHRs per lookup bank against a refill of about 11 clocks, plus lookups that find every MSHR busy and are parked.
+   * - Cache lookups per clock with all hits to random blocks (2 small, 4 large)
+     - 1.981 small, 3.946 large (``make -C dv/unit/rc test``, test ``lookup_rate_hits.random``)
+     - Each port retires in order from 32 reorder entries, so a run of requests to one lookup bank fills the buffers and leaves the other banks without work for a few clocks. With requests spread over the banks in turn, as motion-compensation windows are fetched, the rate is 2.000 and 4.000 (``lookup_rate_hits``).
    * - Synthesis and timing of both builds at 333 MHz
      - small: WNS +368 ps at the slow corner, on RTL older than the current one; large: not finished (``make synth``)
      - The flow's flat ABC run of the large build (about 825,000 gates) did not finish in 95 minutes, and the area script ran out of memory. The small build must be run again on the current RTL.
@@ -90,8 +93,10 @@ Weaknesses
   CNT_LATE_WAKES and IRQ_STATUS.LATE_WAKE are the exact checks.
 * The release, reset and filler-race tests of DR13, DR14, DR15 and DR18 run on
   the small build only.
-* The target-2 trace runs at 640x360. Which requests were hits is inferred
-  from the traffic, since the ports do not show it.
+* At full size the target-2 trace covers a band of four CTU rows, and the
+  reference pictures are written only down to the last row that the band's
+  windows reach. Which requests were hits is inferred from the traffic, since
+  the ports do not show it.
 
 Not built yet
 -------------

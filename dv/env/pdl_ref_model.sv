@@ -13,6 +13,8 @@
 //   page_chain[], page_number[], page_bit[]  open page of each context
 //   missing_reads                          words read_block needed but did not find
 //   chain_overflows                        page takes past the last chain bank
+//   beats_seen, word_log[$]                beats given to write_beat, and with log_words set,
+//                                          every stored word with the beat that completed it
 class pdl_ref_model;
 
   typedef enum int {
@@ -31,7 +33,15 @@ class pdl_ref_model;
   typedef struct {
     int unsigned slot;
     int unsigned row;
+    int unsigned beat;  // index of the commit beat in acceptance order
   } commit_t;
+
+  typedef struct {
+    int unsigned slot;
+    int unsigned chain;
+    int unsigned addr;
+    int unsigned beat;
+  } word_t;
 
   // BUILD
   int unsigned bank_offset_bits;
@@ -80,6 +90,9 @@ class pdl_ref_model;
   commit_t     commits[$];
   int unsigned missing_reads;
   int unsigned chain_overflows;
+  int unsigned beats_seen;
+  bit          log_words;
+  word_t       word_log[$];
 
   function new(int unsigned bank_offset_bits, int unsigned bank_pages, int unsigned num_ctx);
     this.bank_offset_bits = bank_offset_bits;
@@ -102,6 +115,8 @@ class pdl_ref_model;
     for (int s = 0; s < NumSlots; s++) allocated[s] = 0;
     missing_reads = 0;
     chain_overflows = 0;
+    beats_seen = 0;
+    log_words = 0;
     set_geometry(16, 16, 16, 0);
   endfunction
 
@@ -287,6 +302,7 @@ class pdl_ref_model;
     longint unsigned key = word_key(chain, addr);
     if (!store[slot].exists(key)) row_store_keys[slot][row].push_back(key);
     store[slot][key] = data;
+    if (log_words) word_log.push_back('{slot: slot, chain: chain, addr: addr, beat: beats_seen - 1});
   endfunction
 
   function bit has_word(int unsigned slot, int unsigned chain, int unsigned addr);
@@ -429,6 +445,12 @@ class pdl_ref_model;
 
   // WRITE PORT
 
+  function bit row_open_elsewhere(int unsigned slot, int unsigned row);
+    for (int c = 0; c < int'(num_ctx); c++)
+      if (row_open[c] && row_slot[c] == slot && row_index[c] == row) return 1;
+    return 0;
+  endfunction
+
   function beat_result_e write_beat(pdl_wr_beat_t beat);
     int unsigned ctx, slot, plane, x, y, row, rows_per_ctu;
     logic [169:0] bits;
@@ -436,6 +458,7 @@ class pdl_ref_model;
     ctx = int'(beat.ctx);
     slot = int'(beat.slot);
     rows_per_ctu = ctu_size / 4;
+    beats_seen++;
     if (!allocated[slot]) return BeatSlotErr;
     if (ctx >= num_ctx) return BeatOrderErr;
 
@@ -454,7 +477,7 @@ class pdl_ref_model;
       store_word(slot, row, 0, row * words_per_row + width_ctus * groups_per_ctu,
                  {96'b0, row_end[ctx]});
       committed[slot][row] = 1;
-      commits.push_back('{slot: slot, row: row});
+      commits.push_back('{slot: slot, row: row, beat: beats_seen - 1});
       row_open[ctx] = 0;
       return BeatOk;
     end
@@ -463,7 +486,7 @@ class pdl_ref_model;
     if (!row_open[ctx]) begin
       row = int'(beat.y) / rows_per_ctu;
       if (beat.plane != PlaneY || beat.x != 0 || int'(beat.y) % rows_per_ctu != 0 ||
-          row >= height_ctus || committed[slot][row])
+          row >= height_ctus || committed[slot][row] || row_open_elsewhere(slot, row))
         return BeatOrderErr;
       row_open[ctx] = 1;
       row_slot[ctx] = slot;

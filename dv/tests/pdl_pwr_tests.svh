@@ -703,36 +703,44 @@
 
     // Slot 0 writes its first bank full while every other bank is owned. With
     // a threshold just under the first bank's data pages, one page take in
-    // each of slots 1 to 12 takes their second bank, which empties the pool.
+    // each other slot takes its second bank, which empties the pool. The large
+    // build has one bank more than the other slots can take, so slot 0 takes
+    // its second bank the same way and must fill both.
     task fill_pool(pdl_geometry geometry, pdl_pwr_stream writer, output bit stalled);
       pdl_picture flat;
       pdl_pwr_stream alone[$];
-      int unsigned illegal;
+      int unsigned illegal, rate, others, data_pages;
       bit stopped;
 
       for (int s = 0; s < NumSlots; s++) allocate_only(s);
       env.wait_cycles(wake_latency + 8);
       for (int s = 0; s < NumSlots; s++) slots.push_back(s);
       illegal = 0;
+      rate = BuildName == "large" ? 511 : 128;
+      data_pages = model.bank_pages - geometry.table_pages;
       for (int unsigned latency = 0; latency < 65536; latency++)
-        if (host.threshold(latency, 128) >= model.bank_pages - geometry.table_pages) begin
+        if (host.threshold(latency, rate) >= data_pages) begin
           illegal = latency;
           break;
         end
-      host.set_power(illegal - 1, 128);
+      if (illegal == 0) pdl_log::error("stimulus: no wake latency reaches the first bank's data pages");
+      host.set_power(illegal - 1, rate);
       flat = picture("flat", geometry, pdl_picture::ContentFlat);
-      for (int s = 1; s <= int'(NumBanks) - NumSlots; s++) begin
+      others = NumBanks - NumSlots;
+      if (others > NumSlots - 1) others = NumSlots - 1;
+      for (int s = 1; s <= int'(others); s++) begin
         pdl_row_job job = new(s, 0, geometry, flat);
         wr.add_job(s % NumCtx, job);
       end
       wr.run();
+      for (int r = 0; r < int'(geometry.height_ctus); r++) writer.rows.push_back(r);
+      if (NumBanks - NumSlots > others) push(writer, model.bit_depth);
       env.wait_cycles(64);
       if (banks_requested() != NumBanks)
         pdl_log::error($sformatf("stimulus: %0d of %0d banks owned", banks_requested(), NumBanks));
       env.wait_cycles(wake_latency + 8);
       host.set_power(wake_latency, 128);
 
-      for (int r = 0; r < int'(geometry.height_ctus); r++) writer.rows.push_back(r);
       alone.push_back(writer);
       writing = alone;
       stopped = 0;
@@ -743,18 +751,21 @@
           stopped = 1;
         end
       join_none
-      wait_stall(5000, 200_000, stalled);
+      wait_stall(5000, BuildName == "large" ? 1_200_000 : 200_000, stalled);
       if (!stalled) pdl_log::error("the writer never stalled with the pool empty");
       pdl_log::info($sformatf("writer held from clock %0d with %0d pages taken in slot 0",
                               pdl_log::cycle - monitor.stall_run, model.pages_taken(0)));
     endtask
 
     task pool_empty_test(bit release_writer);
-      pdl_geometry geometry = new(16, 960, 544, 0);
+      pdl_geometry geometry;
       pdl_pwr_stream writer, others[$];
       logic [31:0] value, record;
       bit stalled, done;
 
+      // Slot 0 fills one bank here and two on the large build
+      if (BuildName == "large") geometry = new(16, 2560, 2176, 1);
+      else geometry = new(16, 960, 544, 0);
       power_up(geometry);
       writer = new(0, 0, geometry);
       irq_required[IrqPoolEmpty] = 1;

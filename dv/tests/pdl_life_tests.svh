@@ -1,9 +1,24 @@
   `include "pdl_life_monitor.svh"
+  `include "pdl_wr_timing.svh"
   `include "pdl_coverage.svh"
 
   class pdl_life_tests extends pdl_pwr_tests;
     pdl_life_monitor counts;
     pdl_coverage     coverage;
+    pdl_wr_timing    timing;
+    bit              feeding;  // a class member, so that forked threads see it change
+
+    // Write bounds of the bank scheduler, in clocks
+    localparam int unsigned PipeBeats = 10;
+    localparam int unsigned PackOutDepth = 8;
+    localparam int unsigned StageDepth = 4;
+    localparam int unsigned PoolDepth = 16;
+    localparam int unsigned AgeLimit = 64;
+    localparam int unsigned WriteBound = 40 + 3 * PipeBeats + PackOutDepth + StageDepth +
+        PoolDepth + AgeLimit;
+    localparam int unsigned WakeBound = StageDepth + PoolDepth + 2;
+    localparam int unsigned CommitBound = 40 + 3 * PipeBeats + PackOutDepth + StageDepth +
+        PoolDepth + NumCtx;
 
     // Last beat taken by offer()
     longint unsigned offer_cycle;
@@ -13,6 +28,8 @@
       super.new(env);
       counts = new(env.sys, env.wr_vif, env.rd_vif, env.bank_vif, NumPorts, NumBanks);
       coverage = new();
+      timing = new(env.sys, env.wr_vif, env.bank_vif, NumBanks);
+      feeding = 0;
       offer_cycle = 0;
       offer_slot = 0;
     endfunction
@@ -68,6 +85,93 @@
       model.allocate(slot);
       slots.push_back(slot);
       coverage.sample_slot(pdl_coverage::SlotAllocate);
+    endtask
+
+    // A row start taken the given number of clocks before the edge at which
+    // ALLOC of its slot takes effect, 0 for the ALLOC's own clock. Such a beat
+    // may be written or dropped, so its outcome is read from IRQ_STATUS once
+    // it has passed the packer and then checked in full: a dropped beat is
+    // flagged, recorded and counted, and a written one must appear in the
+    // layout and leave its context at the next position.
+    task alloc_beat(pdl_wr_beat_t beat, int unsigned slot, int unsigned lead,
+                    output bit taken_early, output bit written);
+      int unsigned present, setup, taken_at, alloc_at, clock;
+      logic [31:0] status;
+      bit rearmed;
+      host.irq_status(status);
+      rearmed = (status & 32'h7E) == 0;
+      if (status[IrqWrSlotErr]) pdl_log::error("stimulus: WR_SLOT_ERR set before an ALLOC");
+      present = lead == 0 ? 1 : 0;
+      setup = lead == 0 ? 0 : lead - 1;
+      taken_at = 0;
+      alloc_at = 0;
+      host.apb.lock.get();
+      for (clock = 0; alloc_at == 0 && clock < present + setup + 8; clock++) begin
+        if (clock == present) begin
+          env.wr_vif.valid = 1;
+          env.wr_vif.beat = beat;
+        end
+        if (clock == setup) apb_setup(RegAlloc, slot);
+        if (clock == setup + 1) host.apb.vif.penable = 1;
+        @(negedge env.sys.clk_i);
+        if (clock >= present && env.wr_vif.stall_q) wr.stall_cycles++;
+        if (clock >= present && env.wr_vif.fire_q && taken_at == 0) begin
+          taken_at = clock + 1;
+          wr.idle();
+        end
+        if (host.apb.vif.done_q && alloc_at == 0) begin
+          alloc_at = clock + 1;
+          if (host.apb.vif.pslverr_q) pdl_log::error($sformatf("ALLOC of slot %0d: PSLVERR", slot));
+          host.apb.idle();
+        end
+      end
+      if (alloc_at == 0) pdl_log::error($sformatf("ALLOC of slot %0d not done", slot));
+      host.apb.idle();
+      host.apb.lock.put();
+      while (taken_at == 0) begin
+        @(negedge env.sys.clk_i);
+        clock++;
+        if (env.wr_vif.stall_q) wr.stall_cycles++;
+        if (env.wr_vif.fire_q) begin
+          taken_at = clock;
+          wr.idle();
+        end
+      end
+      taken_early = taken_at <= alloc_at;
+      if (taken_at == alloc_at) coverage.sample_meet(pdl_coverage::MeetBeatAlloc);
+      wr.accepted++;
+      slots.push_back(slot);
+      coverage.sample_slot(pdl_coverage::SlotAllocate);
+
+      // A beat taken after the ALLOC must be written
+      if (!taken_early) begin
+        model.allocate(slot);
+        scoreboard.beat_accepted(beat, pdl_ref_model::BeatOk);
+        written = 1;
+        return;
+      end
+
+      // The beat reaches the packer within six clocks
+      env.wait_cycles(32);
+      host.irq_status(status);
+      written = !status[IrqWrSlotErr];
+      pdl_log::info($sformatf("row start taken %0d clocks before its ALLOC: %s", alloc_at - taken_at,
+                              written ? "written" : "dropped"));
+      if (written) begin
+        model.allocate(slot);
+        scoreboard.beat_accepted(beat, pdl_ref_model::BeatOk);
+        return;
+      end
+      scoreboard.beat_accepted(beat, pdl_ref_model::BeatSlotErr);
+      model.allocate(slot);
+
+      // With RD_ERR still set the record keeps an earlier error
+      if (rearmed) begin
+        expect_record(IrqWrSlotErr, 1, slot, beat.ctx, beat.plane, beat.x, beat.y,
+                      "row start dropped at its ALLOC");
+      end else begin
+        scoreboard.first_error_seen = 0;
+      end
     endtask
 
     // Reads of the slot still unanswered, heads held at its watermark and
@@ -990,9 +1094,9 @@
       pdl_picture image;
       int unsigned positions[$], rows[$], contexts[$];
       int unsigned slot, in_flight, same_clock, same_reads = 0, same_beats = 0, beats_before = 0;
-      int unsigned last_ctx = NumCtx - 1;
+      int unsigned beats_written = 0, last_ctx = NumCtx - 1;
       logic [31:0] info;
-      bit slot_live, allocated, stream_stop;
+      bit slot_live, stream_stop, early_taken, early_written;
       start_reads(geometry);
       set_wake(0, 32);
       irq_allowed[IrqLateWake] = 1;
@@ -1004,37 +1108,24 @@
         image = picture("picture", geometry, round % 2 == 0 ? pdl_picture::ContentRandom :
                                                             pdl_picture::ContentMixed);
 
-        // Context 0 offers the start of row 0 in the access phase of the ALLOC,
-        // then again until the model takes it as a row start. Every offer
-        // carries other samples, so the layout shows which one was kept.
+        // Context 0 sends the start of row 0 from six clocks before the ALLOC
+        // to its own clock. Every offer carries other samples, so the layout
+        // shows which one was kept.
         geometry.row_positions(0, positions);
-        allocated = 0;
         if (!alloc_meet) begin
           allocate_now(slot);
           env.wait_cycles(40);
+          do begin
+            offer(beat_of(0, slot, positions[0], image), slot_live);
+            if (!slot_live) beats_before++;
+          end while (!slot_live);
         end else begin
-          fork
-            begin
-              env.wait_cycles($urandom_range(8, 1));
-              allocate_now(slot);
-              if (offer_cycle == pdl_log::cycle && offer_slot == slot) begin
-                same_beats++;
-                coverage.sample_meet(pdl_coverage::MeetBeatAlloc);
-              end
-              allocated = 1;
-            end
-          join_none
+          alloc_beat(beat_of(0, slot, positions[0], image), slot, round % 7, early_taken,
+                     early_written);
+          if (early_taken) beats_before++;
+          if (early_written) beats_written++;
+          if (!early_written) wr.send(beat_of(0, slot, positions[0], image), pdl_ref_model::BeatOk);
         end
-        while (alloc_meet && !allocated &&
-               !(env.apb_vif.psel && env.apb_vif.penable && env.apb_vif.paddr == RegAlloc)) begin
-          @(negedge env.sys.clk_i);
-          #0.2;
-        end
-        do begin
-          offer(beat_of(0, slot, positions[0], image), slot_live);
-          if (!slot_live) beats_before++;
-        end while (!slot_live);
-        while (alloc_meet && !allocated) @(negedge env.sys.clk_i);
         for (int i = 1; i < int'(positions.size()); i++)
           wr.send(beat_of(0, slot, positions[i], image), pdl_ref_model::BeatOk);
         wr.send(commit_of(0, slot, 0), pdl_ref_model::BeatOk);
@@ -1082,14 +1173,497 @@
                                    info, slot, last_ctx));
         forget_errors(32'h3E);
       end
-      pdl_log::info($sformatf("%0d reads and %0d beats met a command of their slot in its clock, %0d beats in the clock of an ALLOC",
-                              same_reads, same_beats, beats_before));
+      pdl_log::info($sformatf("%0d reads and %0d beats met a command of their slot in its clock",
+                              same_reads, same_beats));
+      if (alloc_meet)
+        pdl_log::info($sformatf("%0d beats taken up to six clocks before their ALLOC took effect, %0d of them written",
+                                beats_before, beats_written));
       if (same_reads == 0) pdl_log::error("no read was taken in the clock of its slot's RELEASE");
-      if (alloc_meet && beats_before == 0) pdl_log::error("no beat was taken in the clock of an ALLOC");
+      if (alloc_meet && beats_before == 0)
+        pdl_log::error("no beat was taken before or in the clock of its ALLOC");
       irq_required[IrqRdErr] = 1;
       check_all();
       host.clear_irq(32'h3E);
       close_reads(1);
+    endtask
+
+    // WRITE BOUNDS AND RATE
+
+    // Polls INFO of a slot. The sample edge is the edge that ends the setup
+    // phase, where the register value is taken.
+    task poll_info(int unsigned slot, output logic [31:0] value,
+                   output longint unsigned sample_edge);
+      host.apb.lock.get();
+      @(negedge env.sys.clk_i);
+      host.apb.vif.psel = 1;
+      host.apb.vif.penable = 0;
+      host.apb.vif.pwrite = 0;
+      host.apb.vif.paddr = host.slot_reg(slot, RegSlotInfo);
+      host.apb.vif.pstrb = 4'h0;
+      sample_edge = pdl_wr_timing::edge_now() + 1;
+      @(negedge env.sys.clk_i);
+      host.apb.vif.penable = 1;
+      do @(negedge env.sys.clk_i); while (!host.apb.vif.done_q);
+      value = host.apb.vif.prdata_q;
+      if (host.apb.vif.pslverr_q) pdl_log::error($sformatf("INFO of slot %0d: PSLVERR", slot));
+      host.apb.idle();
+      host.apb.lock.put();
+    endtask
+
+    // Keeps every port supplied with reads of the given rows while feeding is set
+    task feed_reads(int unsigned slot, int unsigned last_row);
+      while (feeding) begin
+        for (int p = 0; p < int'(NumPorts); p++)
+          while (rd.pending[p].size() < 48)
+            rd.add(p, block_in_row(slot, $urandom_range(last_row, 0)));
+        env.wait_cycles(16);
+      end
+    endtask
+
+    // Every word of the logged beats against its bound: the write bound from
+    // the beat's acceptance, or for a bank that turned on after the beat, the
+    // wake bound from that clock
+    task check_write_bounds(int unsigned slot, int unsigned first_beat, string what,
+                            output longint unsigned worst);
+      pdl_slot_view view;
+      longint unsigned accepted, written_at, bound, latency;
+      int unsigned bank, checked = 0, late = 0;
+      worst = 0;
+      env.wait_cycles(WriteBound + 8);
+      host.read_slot(slot, view);
+      foreach (model.word_log[i]) begin
+        pdl_ref_model::word_t word = model.word_log[i];
+        if (word.slot != slot || word.beat < first_beat) continue;
+        if (word.beat >= timing.accept_edges.size()) begin
+          pdl_log::error($sformatf("%s: beat %0d has no acceptance edge", what, word.beat));
+          continue;
+        end
+        bank = view.bank[word.chain];
+        accepted = timing.accept_edges[word.beat];
+        bound = accepted + WriteBound;
+        if (timing.on_edge[bank] > accepted && timing.on_edge[bank] + WakeBound > bound)
+          bound = timing.on_edge[bank] + WakeBound;
+        checked++;
+        if (!timing.written(bank, word.addr, written_at)) begin
+          pdl_log::error($sformatf("%s: word 0x%0h of bank %0d (beat %0d) never written", what,
+                                   word.addr, bank, word.beat));
+          continue;
+        end
+        latency = written_at - accepted;
+        if (latency > worst) worst = latency;
+        if (written_at > bound) begin
+          late++;
+          if (late <= 8)
+            pdl_log::error($sformatf(
+                           "%s: word 0x%0h of bank %0d written %0d clocks after its beat, bound %0d",
+                           what, word.addr, bank, latency, bound - accepted));
+        end
+      end
+      pdl_log::info($sformatf("%s: %0d words, longest %0d clocks from beat to bank, %0d late",
+                              what, checked, worst, late));
+      if (checked == 0) pdl_log::error($sformatf("%s: no word to check", what));
+    endtask
+
+    // A row start of the same context for the row it has just committed,
+    // before and after the commit is reported, and one of another context for
+    // a row that is open, must be dropped as order errors, and the picture
+    // must read back whole
+    task commit_rowstart_test();
+      pdl_geometry geometry = new(16, 256, 128, Cfg.MaxBitDepth > 8);
+      pdl_picture image;
+      int unsigned positions[$], gaps[$] = '{0, 0, 1, 2, 3, 5, 8, 40};
+      int unsigned ctx, mark, unreported = 0;
+      pdl_wr_beat_t start;
+      start_reads(geometry);
+      image = picture("picture", geometry, pdl_picture::ContentImage, "mandelbrot");
+      open_slot(5);
+      for (int unsigned row = 0; row < geometry.height_ctus; row++) begin
+        ctx = row % NumCtx;
+        geometry.row_positions(row, positions);
+        foreach (positions[i]) begin
+          wr.send(beat_of(ctx, 5, positions[i], image), pdl_ref_model::BeatOk);
+
+          // Another context may not start a row that is open
+          if (i == positions.size() / 2) begin
+            start = beat_of((ctx + 1) % NumCtx, 5, positions[0], image);
+            wr.send(start, pdl_ref_model::BeatOrderErr);
+            expect_record(IrqWrOrderErr, 1, 5, (ctx + 1) % NumCtx, PlaneY, 0,
+                          row * geometry.ctu / 4, $sformatf("row start of open row %0d", row));
+            forget_errors();
+          end
+        end
+        wr.send(commit_of(ctx, 5, row), pdl_ref_model::BeatOk);
+        env.wait_cycles(gaps[row%gaps.size()]);
+        start = beat_of(ctx, 5, positions[0], image);
+        wr.send(start, pdl_ref_model::BeatOrderErr);
+
+        // A watermark still at the row shows the commit was not yet reported
+        host.watermark(5, mark);
+        if (mark <= row) unreported++;
+        expect_record(IrqWrOrderErr, 1, 5, ctx, PlaneY, 0, row * geometry.ctu / 4,
+                      $sformatf("row start of committed row %0d", row));
+        forget_errors();
+      end
+      pdl_log::info($sformatf("%0d of %0d row starts were taken before their commit was reported",
+                              unreported, geometry.height_ctus));
+      if (unreported == 0) pdl_log::error("stimulus: every commit was reported before its row start");
+      scoreboard.wait_watermark(5, drain_timeout);
+      add_reads(5, geometry, 200 * NumPorts);
+      wait_reads(100_000);
+      check_all();
+      close_reads(0);
+      release_all();
+    endtask
+
+    // Sparse writes into a bank that reads keep busy, with the cache off so
+    // that every read reaches the bank
+    task age_reads_test();
+      pdl_geometry geometry = new(16, 256, 128, Cfg.MaxBitDepth > 8);
+      pdl_picture image;
+      pdl_slot_view view;
+      int unsigned rows[$], contexts[$], positions[$];
+      int unsigned first_beat, bank;
+      longint unsigned worst, window_start, window_end, busy;
+      start_reads(geometry);
+      model.log_words = 1;
+      image = picture("picture", geometry, pdl_picture::ContentFull);
+      open_slot(6);
+      all_rows(geometry, rows, 0, 3);
+      contexts.push_back(0);
+      assign_rows(6, geometry, image, contexts, rows, 0);
+      wr.run();
+      scoreboard.wait_watermark(6, drain_timeout);
+      host.read_slot(6, view);
+      bank = view.bank[0];
+
+      host.apb.write(RegCtrl, 0);
+      rd.rsp_ready_percent = 100;
+      feeding = 1;
+      fork
+        feed_reads(6, 3);
+      join_none
+      env.wait_cycles(300);
+      timing.watch_reads(bank);
+      window_start = pdl_wr_timing::edge_now();
+      first_beat = model.beats_seen;
+
+      // The first 60 blocks of row 4 in threes, with pauses longer than the age limit
+      geometry.row_positions(4, positions);
+      for (int i = 0; i < 60; i++) begin
+        wr.send(beat_of(1, 6, positions[i], image), pdl_ref_model::BeatOk);
+        if (i % 3 == 2) env.wait_cycles($urandom_range(4 * AgeLimit, AgeLimit + 16));
+      end
+      env.wait_cycles(WriteBound);
+      window_end = pdl_wr_timing::edge_now();
+      busy = timing.reads_between(window_start, window_end);
+      pdl_log::info($sformatf("bank %0d issued reads in %0d of %0d clocks while the writes waited",
+                              bank, busy, window_end - window_start));
+      if (busy * 10 < (window_end - window_start) * 9)
+        pdl_log::error("stimulus: reads kept the bank busy in less than 90% of the clocks");
+      check_write_bounds(6, first_beat, "writes behind reads", worst);
+
+      // The rest of the picture with the reads still running
+      for (int i = 60; i < int'(positions.size()); i++)
+        wr.send(beat_of(1, 6, positions[i], image), pdl_ref_model::BeatOk);
+      wr.send(commit_of(1, 6, 4), pdl_ref_model::BeatOk);
+      all_rows(geometry, rows, 5);
+      assign_rows(6, geometry, image, contexts, rows, 0);
+      wr.run();
+      check_write_bounds(6, first_beat, "all writes of rows 4 on", worst);
+      feeding = 0;
+      drain(100_000);
+      check_all();
+      close_reads(0);
+      release_all();
+    endtask
+
+    // A picture written as soon as it is allocated, with every wake 4,096
+    // clocks, while reads of another picture keep its bank busy
+    task age_wake_test();
+      pdl_geometry geometry = new(16, 256, 128, Cfg.MaxBitDepth > 8);
+      pdl_picture image, other;
+      int unsigned rows[$], contexts[$];
+      int unsigned first_beat;
+      longint unsigned worst;
+      logic [31:0] value;
+      start_reads(geometry);
+      model.log_words = 1;
+      image = picture("picture", geometry, pdl_picture::ContentRandom);
+      other = picture("other", geometry, pdl_picture::ContentMixed);
+      open_slot(2);
+      all_rows(geometry, rows);
+      contexts.push_back(0);
+      assign_rows(2, geometry, other, contexts, rows, 0);
+      wr.run();
+      scoreboard.wait_watermark(2, drain_timeout);
+      host.apb.write(RegCtrl, 0);
+      rd.rsp_ready_percent = 100;
+      feeding = 1;
+      fork
+        feed_reads(2, geometry.height_ctus - 1);
+      join_none
+      env.wait_cycles(300);
+
+      fixed_wake(4096);
+      irq_allowed[IrqLateWake] = 1;
+      irq_required[IrqLateWake] = 1;
+      first_beat = model.beats_seen;
+      open_slot(7, 0);
+      contexts.delete();
+      for (int c = 1; c < int'(NumCtx); c++) contexts.push_back(c);
+      assign_rows(7, geometry, image, contexts, rows, 1);
+      wr.gap_percent = 0;
+      wr.run();
+      check_write_bounds(7, first_beat, "writes across a late wake", worst);
+      if (worst < 4096 - 2 * WriteBound)
+        pdl_log::error($sformatf("stimulus: no write waited for the late wake (longest %0d clocks)",
+                                 worst));
+      host.counter(RegCntLateWakes, value);
+      if (value == 0) pdl_log::error("CNT_LATE_WAKES 0 after a write to a bank still waking");
+      feeding = 0;
+      drain(100_000);
+      check_all();
+      host.clear_irq(32'(1) << IrqLateWake);
+      irq_required[IrqLateWake] = 0;
+      close_reads(0);
+      release_all();
+    endtask
+
+    // Reads keep slot 1's bank busy while full-range rows of slot 1 fill its
+    // share of the write pool. The last context writes slot 2 one row at a
+    // time and waits for each commit to be reported.
+    task commit_bound_test();
+      pdl_geometry geometry = new(16, 640, BuildName == "large" ? 768 : 384, Cfg.MaxBitDepth > 8);
+      pdl_picture busy_picture, timed_picture;
+      pdl_row_job job;
+      pdl_slot_view view;
+      int unsigned rows[$], contexts[$], timed_ctx = NumCtx - 1, late = 0;
+      longint unsigned accepted, sample_edge, worst = 0, stalls_before, clocks_before;
+      logic [31:0] info;
+      bit stopped, seen, flagged;
+      start_reads(geometry);
+      busy_picture = picture("busy", geometry, pdl_picture::ContentFull);
+      timed_picture = picture("timed", geometry, pdl_picture::ContentImage, "testsrc2");
+      open_slot(2, 0);
+      open_slot(1);
+      all_rows(geometry, rows, 0, 3);
+      contexts.push_back(0);
+      assign_rows(1, geometry, busy_picture, contexts, rows, 0);
+      wr.run();
+      scoreboard.wait_watermark(1, drain_timeout);
+
+      host.apb.write(RegCtrl, 0);
+      rd.rsp_ready_percent = 100;
+      feeding = 1;
+      fork
+        feed_reads(1, 3);
+      join_none
+      env.wait_cycles(300);
+      all_rows(geometry, rows, 4);
+      for (int c = 1; c < timed_ctx; c++) contexts.push_back(c);
+      assign_rows(1, geometry, busy_picture, contexts, rows, 1);
+      wr.gap_percent = 0;
+      stopped = 0;
+      fork
+        begin
+          wr.run();
+          stopped = 1;
+        end
+      join_none
+      env.wait_cycles(500);
+      stalls_before = wr.stall_cycles;
+      clocks_before = pdl_log::cycle;
+      host.read_slot(1, view);
+      timing.watch_reads(view.bank[0]);
+
+      for (int unsigned row = 0; row < 6; row++) begin
+        job = new(2, row, geometry, timed_picture);
+        wr.add_job(timed_ctx, job);
+        while (!model.row_committed(2, row)) @(negedge env.sys.clk_i);
+        @(negedge env.sys.clk_i);
+        for (int i = model.commits.size() - 1; i >= 0; i--)
+          if (model.commits[i].slot == 2 && model.commits[i].row == row) begin
+            accepted = timing.accept_edges[model.commits[i].beat];
+            break;
+          end
+        if (stopped) pdl_log::error("stimulus: slot 1 was written before the timed commit");
+
+        // The first sample taken two clocks after the bound must show the row
+        seen = 0;
+        flagged = 0;
+        while (!seen) begin
+          poll_info(2, info, sample_edge);
+          seen = info[15:8] > row;
+          if (!seen && !flagged && sample_edge >= accepted + CommitBound + 2) begin
+            late++;
+            flagged = 1;
+            pdl_log::error($sformatf("commit of row %0d not reported %0d clocks after its beat, bound %0d",
+                                     row, sample_edge - accepted, CommitBound));
+          end
+        end
+        if (sample_edge - accepted > worst) worst = sample_edge - accepted;
+      end
+      pdl_log::info($sformatf("commits reported within %0d clocks of their beat (bound %0d plus 2 for the watermark and the sample), %0d late",
+                              worst, CommitBound, late));
+      pdl_log::info($sformatf("write port held in %0d of %0d clocks while the timed rows went, slot 1's bank reading in %0d",
+                              wr.stall_cycles - stalls_before, pdl_log::cycle - clocks_before,
+                              timing.read_busy.sum() with (int'(item))));
+      if (wr.stall_cycles == stalls_before)
+        pdl_log::error("stimulus: the write port was never held, so no bank's writes backed up");
+      while (!stopped) @(negedge env.sys.clk_i);
+      all_rows(geometry, rows, 6);
+      contexts.delete();
+      contexts.push_back(timed_ctx);
+      assign_rows(2, geometry, timed_picture, contexts, rows, 0);
+      wr.run();
+      feeding = 0;
+      drain(200_000);
+      check_all();
+      close_reads(0);
+      release_all();
+    endtask
+
+    // Words each chain bank of a slot received, from the model
+    function int unsigned busiest_bank_words(int unsigned slot);
+      int unsigned words[int unsigned], most = 0;
+      foreach (model.store[slot][key]) begin
+        int unsigned chain = int'(key >> 32);
+        if (words.exists(chain)) words[chain]++;
+        else words[chain] = 1;
+      end
+      foreach (words[chain]) if (words[chain] > most) most = words[chain];
+      return most;
+    endfunction
+
+    // One picture from every context, beats offered back to back. The port
+    // must take them within the clocks the busiest bank needs plus 2 D.
+    task rate_phase(pdl_geometry geometry, int unsigned slot, pdl_picture image, string what);
+      int unsigned rows[$], contexts[$], busiest;
+      longint unsigned beats, clocks, stalls, allowed_clocks;
+      open_slot(slot);
+      all_rows(geometry, rows);
+      all_contexts(contexts);
+      assign_rows(slot, geometry, image, contexts, rows, 1);
+      wr.gap_percent = 0;
+      beats = wr.accepted;
+      stalls = wr.stall_cycles;
+      wr.run();
+      beats = wr.accepted - beats;
+      stalls = wr.stall_cycles - stalls;
+      clocks = beats + stalls;
+      busiest = busiest_bank_words(slot);
+      allowed_clocks = (beats > busiest ? beats : busiest) + 2 * 16;
+      $display("WRITE_RATE %s %s: %0d beats in %0d clocks, %.3f beats per clock; the busiest bank takes %0d words, so the banks allow %.3f",
+               BuildName, what, beats, clocks, real'(beats) / real'(clocks), busiest,
+               real'(beats) / real'(beats > busiest ? beats : busiest));
+      if (clocks > allowed_clocks)
+        pdl_log::error($sformatf("%s: %0d beats took %0d clocks, the specification allows %0d",
+                                 what, beats, clocks, allowed_clocks));
+      check_all();
+      release_all();
+      irq_allowed[IrqReleased] = 1;
+    endtask
+
+    task rate_test();
+      pdl_geometry geometry = new(16, 640, 368, Cfg.MaxBitDepth > 8);
+      bring_up(geometry);
+      rate_phase(geometry, 3, picture("noisy", geometry, pdl_picture::ContentImage, "testsrc2_noisy"),
+                 "noisy testsrc2");
+      rate_phase(geometry, 4, picture("full", geometry, pdl_picture::ContentFull), "full range");
+    endtask
+
+    // Banks a geometry can need, by the chain bound of the specification
+    function int unsigned chain_bound(pdl_geometry geometry);
+      longint unsigned row_pages, pages;
+      row_pages = (longint'(geometry.width_ctus) * geometry.groups_per_ctu * 408 * geometry.depth +
+                   PageBits - 1) / PageBits;
+      pages = geometry.table_pages + longint'(geometry.height_ctus) * row_pages;
+      return int'((pages + bank_pages(Cfg) - 1) / bank_pages(Cfg));
+    endfunction
+
+    // A geometry whose chain bound is over 8 banks holds the write port
+    // until an ordinary full-size one replaces it, and a picture whose bound
+    // is one bank takes no bank ahead, however large the threshold
+    task chain_bound_test();
+      pdl_geometry beyond, full, single;
+      pdl_picture image;
+      pdl_slot_view view;
+      pdl_wr_beat_t beat;
+      int unsigned rows[$], contexts[$], data_pages;
+      logic [31:0] value;
+      bit stopped;
+      if (BuildName == "large") begin
+        beyond = new(16, 3840, 4240, 1);
+        full = new(64, 3840, 2176, 1);
+      end else begin
+        beyond = new(16, 1920, 2176, 0);
+        full = new(64, 1920, 1088, 0);
+      end
+      single = new(16, 256, 128, Cfg.MaxBitDepth > 8);
+      bring_up(full);
+      pdl_log::info($sformatf("chain bounds: %0d banks beyond the build, %0d at full size, %0d for 256x128",
+                              chain_bound(beyond), chain_bound(full), chain_bound(single)));
+      if (chain_bound(beyond) <= ChainLen || chain_bound(full) > ChainLen || chain_bound(single) != 1)
+        pdl_log::error("stimulus: the geometries do not have the chain bounds the test needs");
+
+      // Over 8 banks: the port holds a beat until the geometry is corrected
+      irq_allowed[IrqCfgErr] = 1;
+      host.configure(beyond);
+      host.apb.read(RegGeometry, value);
+      if (!value[24] || !value[25])
+        pdl_log::error($sformatf("GEOMETRY 0x%08h for a chain bound of %0d banks", value,
+                                 chain_bound(beyond)));
+      expect_record(IrqCfgErr, 0, 0, 0, 0, 0, 0, "chain bound over 8 banks");
+      beat = beat_at(1, 3, PlaneY, 0, 0, picture("noise", full, pdl_picture::ContentRandom));
+      stopped = 0;
+      fork
+        begin
+          wr.send(beat, pdl_ref_model::BeatSlotErr);
+          stopped = 1;
+        end
+      join_none
+      env.wait_cycles(2000);
+      if (stopped || wr.stall_cycles < 1900)
+        pdl_log::error($sformatf("the write port took a beat under a configuration error (held %0d clocks)",
+                                 wr.stall_cycles));
+      host.configure(full);
+      host.check_geometry(full);
+      host.apb.read(RegGeometry, value);
+      if (value[25]) pdl_log::error($sformatf("GEOMETRY 0x%08h keeps GEOM_ERR", value));
+      while (!stopped) @(negedge env.sys.clk_i);
+      host.wait_irq(32'(1) << IrqWrSlotErr, 256, value);
+      if (!value[IrqWrSlotErr]) pdl_log::error("the held beat of a free slot was not flagged");
+      forget_errors();
+
+      // The full-size geometry takes pictures again
+      model.set_geometry(full.ctu, full.width, full.height, full.bd10);
+      image = picture("picture", full, pdl_picture::ContentMixed);
+      open_slot(3);
+      all_rows(full, rows, 0, 0);
+      all_contexts(contexts);
+      assign_rows(3, full, image, contexts, rows, 1);
+      wr.run();
+      check_all();
+      release_all();
+
+      // One bank at most, with a threshold that would take the next one at the first take
+      host.configure(single);
+      host.check_geometry(single);
+      model.set_geometry(single.ctu, single.width, single.height, single.bd10);
+      data_pages = bank_pages(Cfg) - single.table_pages;
+      host.set_power(latency_for(data_pages - 1), 511);
+      image = picture("full", single, pdl_picture::ContentFull);
+      open_slot(6);
+      all_rows(single, rows);
+      assign_rows(6, single, image, contexts, rows, 1);
+      wr.run();
+      check_all();
+      host.read_slot(6, view);
+      if (view.chain_len != 1 || banks_requested() != 1)
+        pdl_log::error($sformatf("chain length %0d and %0d banks powered for a chain bound of one bank",
+                                 view.chain_len, banks_requested()));
+      release_all();
+      host.set_power(wake_latency, 128);
     endtask
 
     virtual task run();
@@ -1101,6 +1675,14 @@
       coverage.run(env);
 `endif
       case (env.test_name)
+        "wr_age_reads", "wr_age_wake", "wr_commit_bound": begin
+          fork
+            timing.run();
+          join_none
+        end
+        default: ;
+      endcase
+      case (env.test_name)
         "life_dr3": dr3_test();
         "life_errors": errors_test();
         "life_pool_empty": pool_empty_test();
@@ -1109,6 +1691,12 @@
         "life_release_order": release_order_test();
         "life_meet_alloc": meet_test(1);
         "life_meet_release": meet_test(0);
+        "wr_commit_rowstart": commit_rowstart_test();
+        "wr_age_reads": age_reads_test();
+        "wr_age_wake": age_wake_test();
+        "wr_commit_bound": commit_bound_test();
+        "wr_rate": rate_test();
+        "wr_chain_bound": chain_bound_test();
         default: super.run();
       endcase
     endtask

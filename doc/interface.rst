@@ -240,6 +240,47 @@ after it, before any later beat of any context is processed, and take pages by
 the same rule as real blocks. The fillers after the last real block of a row
 therefore come before its commit.
 
+Rate
+~~~~
+
+The write port takes one beat per clock. It is slowed only where the banks
+cannot take the words that the beats produce, because each bank takes one
+word per clock. The data words of a picture go to its current bank, and its
+address and trailer words go to the first bank of its chain, so while a
+picture is written into its first bank that bank takes both. Pictures written
+at the same time are in separate banks.
+
+The rate that the banks allow for a run of N beats is N / max(N, W), where W
+is the largest number of words that the run writes into one bank (data words,
+row padding, address words and trailers). For full-range blocks it is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Depth
+     - Block size
+     - First bank (data and table words)
+     - Later banks (data words)
+   * - 8 bit
+     - 136 bits
+     - 0.906 beats per clock
+     - 0.941 beats per clock
+   * - 10 bit
+     - 170 bits
+     - 0.730 beats per clock
+     - 0.753 beats per clock
+
+In the first bank every group of 24 blocks also brings one address word, so
+the rate is 24 / (24 * 136 / 128 + 1) at 8 bits and 24 / (24 * 170 / 128 + 1)
+at 10 bits. In a later bank it is 128 / 136 and 128 / 170. The padding and the
+trailer of a CTU row add at most two words per row, which these figures leave
+out.
+
+With no read traffic, every bank awake in time, no pool stall and the
+configuration error clear, N beats offered back to back are accepted within
+max(N, W) + 2 D clocks (D = 16). The margin covers the clocks before the
+first words of the run reach their bank.
+
 Write errors
 ~~~~~~~~~~~~
 

@@ -438,6 +438,62 @@ bank returns the word on ``bank_rdata_i[b]`` exactly two clocks later. The
 small build uses address bits [14:0] and keeps the rest zero. The block
 accesses a bank only while its power request and acknowledge are both high.
 
+Write issue and commit bounds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Word writes wait in the bank scheduler until their bank can take them. Reads
+of a bank go ahead of its writes, except for writes that are urgent: writes
+older than the age limit, writes of a context with a commit waiting, and the
+writes of a bank or of a scheduler that has reached its drain mark. Urgent
+writes leave oldest first, one per clock over all banks. Writes to different
+addresses can reach one bank in any order. A full queue of one bank never
+holds back writes to other banks.
+
+The bounds below use these constants, which are the same in both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - PipeBeats
+     - 10
+     - beats the write path holds between the write port and the packer output queue
+   * - PackOutDepth
+     - 8
+     - words in the packer output queue
+   * - StageDepth
+     - 4
+     - words in the scheduler's write staging
+   * - PoolDepth
+     - 16
+     - words in the scheduler's write pool, shared by all banks
+   * - AgeLimit
+     - 64
+     - clocks after which a write in the pool goes ahead of reads
+
+The bounds hold while every bank that holds or receives a write is on (power
+request and acknowledge high), no page take waits for a bank, and the
+configuration error is clear. Each filler block that the packer inserts after
+a beat accepted before the one measured adds one clock. Times are counted in
+clocks from the clock edge that accepts the beat on the write port.
+
+* Every word written for a beat reaches ``bank_req_o`` within T_write =
+  40 + 3 * PipeBeats + PackOutDepth + StageDepth + PoolDepth + AgeLimit
+  clocks (162 in both builds). A write whose bank was off while it waited
+  leaves within StageDepth + PoolDepth + 2 clocks of the clock its bank turns
+  on, once it has waited AgeLimit clocks.
+* A commit beat is reported, that is its row's committed bit is set, within
+  T_commit = 40 + 3 * PipeBeats + PackOutDepth + StageDepth + PoolDepth +
+  NumCtx clocks (102 small, 106 large). This holds when the context's
+  previous commit has been reported and the context sends no further beat
+  before the report, whatever the other contexts write and read, including
+  reads that keep another bank busy and fill its share of the write pool.
+
+Writes to an address are never reordered with reads of it, because a row's
+blocks are read only after its commit has been reported.
+
 Power handshake
 ~~~~~~~~~~~~~~~
 

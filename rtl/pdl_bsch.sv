@@ -7,6 +7,9 @@ module pdl_bsch
     parameter type brd_req_t = pdl_brd_req_t,
     parameter type brd_rsp_t = pdl_brd_rsp_t,
     parameter type bank_req_t = pdl_bank_req_t,
+    parameter int unsigned StageDepth = 4,  // accepted writes ahead of the pool
+    parameter int unsigned PoolDepth = 16,  // writes waiting for their banks
+    parameter int unsigned AgeLimit = 64,  // clocks from acceptance
     localparam int unsigned NumRdLanes = 2 * Cfg.NumLookupBanks,
     localparam int unsigned LaneCountW = $clog2(NumRdLanes + 1),
     localparam int unsigned BankCountW = $clog2(Cfg.NumBanks + 1)
@@ -42,64 +45,54 @@ module pdl_bsch
 );
 
   // SCHEDULING CONSTANTS
-  localparam int unsigned DrainMark = Cfg.WrQueueDepth - 2;  // writes first from here
+  localparam int unsigned DrainMark = 6;  // bank writes first from here
   localparam int unsigned LowMark = 2;  // back to reads first at or below
-  localparam int unsigned AgeLimit = 64;  // clocks from acceptance
-  localparam int unsigned StampW = 10;
-  localparam int unsigned StageDepth = 4;  // accepted writes ahead of the bank queues
   localparam int unsigned GroupBanks = 8;  // banks per first return mux
 
   localparam int unsigned NumLanes = Cfg.NumLookupBanks;
   localparam int unsigned LaneW = $clog2(NumRdLanes);
   localparam int unsigned BankIdxW = $clog2(Cfg.NumBanks);
-  localparam int unsigned WrIdxW = $clog2(Cfg.WrQueueDepth);
-  localparam int unsigned RamWords = Cfg.NumBanks * Cfg.WrQueueDepth;
-  localparam int unsigned RamAddrW = $clog2(RamWords);
+  localparam int unsigned AgeW = $clog2(AgeLimit + 1);
   localparam int unsigned StagePtrW = $clog2(StageDepth);
   localparam int unsigned StageCountW = $clog2(StageDepth + 1);
-  localparam int unsigned PendingW = $clog2(StageDepth + RamWords + 2);
+  localparam int unsigned PendingW = $clog2(StageDepth + PoolDepth + 2);
 
   typedef struct packed {
-    logic [StampW-1:0] stamp;
-    bwr_t              word;
+    logic [AgeW-1:0] age;
+    bwr_t            word;
   } stage_entry_t;
 
-  // RUN FLAG AND AGE CLOCK
+  // RUN FLAG
   // No port accepts in reset or in the first clock after it.
-  logic              run_q;
-  logic [StampW-1:0] stamp_q;
+  logic run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q   <= 1'b0;
-      stamp_q <= '0;
+      run_q <= 1'b0;
     end else begin
-      run_q   <= 1'b1;
-      stamp_q <= stamp_q + 1'b1;
+      run_q <= 1'b1;
     end
   end
 
   // WRITE STAGING
-  // The data RAM has one write port, so accepted words wait here and one per
-  // clock moves into its bank queue. Ready asks for room for two words.
-  stage_entry_t [  StageDepth-1:0]             stage_q;
-  logic         [  StageDepth-1:0]             stage_valid_q;
-  logic         [   StagePtrW-1:0]             stage_wr_q;
-  logic         [   StagePtrW-1:0]             stage_rd_q;
-  logic         [ StageCountW-1:0]             stage_count_q;
-  logic         [             1:0]             wr_accept;
-  logic         [   StagePtrW-1:0]             stage_second;
-  stage_entry_t                                stage_head;
-  logic                                        stage_pop;
-  logic         [Cfg.NumBanks-1:0]             bank_wr_full;
-  logic         [Cfg.NumBanks-1:0][WrIdxW-1:0] bank_wr_tail;
+  // The pool RAM has one write port, so accepted words wait here and one per
+  // clock moves into the pool, whatever its bank. Ready asks for room for two.
+  stage_entry_t [ StageDepth-1:0] stage_q;
+  logic         [ StageDepth-1:0] stage_valid_q;
+  logic         [  StagePtrW-1:0] stage_wr_q;
+  logic         [  StagePtrW-1:0] stage_rd_q;
+  logic         [StageCountW-1:0] stage_count_q;
+  logic         [            1:0] wr_accept;
+  logic         [  StagePtrW-1:0] stage_second;
+  stage_entry_t                   stage_head;
+  logic                           stage_pop;
+  logic                           pool_full;
 
   assign wr_ready_o   = run_q && (stage_count_q <= StageCountW'(StageDepth - 2));
   assign wr_accept    = wr_valid_i & {2{wr_ready_o}};
   assign stage_second = stage_wr_q + StagePtrW'(wr_accept[0]);
   assign stage_head   = stage_q[stage_rd_q];
-  assign stage_pop    = (stage_count_q != '0)
-      && !bank_wr_full[BankIdxW'(stage_head.word.bank)];
+  assign stage_pop    = (stage_count_q != '0) && !pool_full;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -124,40 +117,22 @@ module pdl_bsch
     end
   end
 
+  // Staged ages count from acceptance and saturate at the limit.
   always_ff @(posedge clk_i) begin
+    for (int e = 0; e < StageDepth; e++) begin
+      if (stage_q[e].age != AgeW'(AgeLimit)) begin
+        stage_q[e].age <= stage_q[e].age + 1'b1;
+      end
+    end
     if (wr_accept[0]) begin
-      stage_q[stage_wr_q].stamp <= stamp_q;
-      stage_q[stage_wr_q].word  <= wr_i[0];
+      stage_q[stage_wr_q].age  <= '0;
+      stage_q[stage_wr_q].word <= wr_i[0];
     end
     if (wr_accept[1]) begin
-      stage_q[stage_second].stamp <= stamp_q;
-      stage_q[stage_second].word  <= wr_i[1];
+      stage_q[stage_second].age  <= '0;
+      stage_q[stage_second].word <= wr_i[1];
     end
   end
-
-  // WRITE DATA RAM
-  logic                ram_we;
-  logic [RamAddrW-1:0] ram_waddr;
-  logic                ram_re;
-  logic [RamAddrW-1:0] ram_raddr;
-  logic [WordBits-1:0] ram_rdata;
-
-  assign ram_we = stage_pop;
-  assign ram_waddr = RamAddrW'(stage_head.word.bank) * RamAddrW'(Cfg.WrQueueDepth)
-      + RamAddrW'(bank_wr_tail[BankIdxW'(stage_head.word.bank)]);
-
-  pdl_ram_1r1w #(
-      .Words(RamWords),
-      .Width(WordBits)
-  ) u_wr_data (
-      .clk_i  (clk_i),
-      .we_i   (ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(stage_head.word.data),
-      .re_i   (ram_re),
-      .raddr_i(ram_raddr),
-      .rdata_o(ram_rdata)
-  );
 
   // READ LANE SKIDS
   brd_req_t [NumRdLanes-1:0][1:0] skid_q;
@@ -210,21 +185,17 @@ module pdl_bsch
   logic [Cfg.NumBanks-1:0][NumRdLanes-1:0] bank_lane_grant;
   logic [  NumRdLanes-1:0][ WordAddrW-1:0] lane_addr;
   logic [  NumRdLanes-1:0][  ReadTagW-1:0] lane_tag;
-  logic [Cfg.NumBanks-1:0]                 bank_wr_push;
   logic [Cfg.NumBanks-1:0]                 bank_rd_want;
   logic [Cfg.NumBanks-1:0][     LaneW-1:0] bank_rd_lane;
   logic [Cfg.NumBanks-1:0]                 bank_rd_grant;
-  logic [Cfg.NumBanks-1:0]                 bank_wr_want;
-  logic [Cfg.NumBanks-1:0]                 bank_wr_urgent;
-  logic [Cfg.NumBanks-1:0][    WrIdxW-1:0] bank_wr_head;
   logic [Cfg.NumBanks-1:0]                 bank_wr_grant;
   logic [Cfg.NumBanks-1:0]                 acc_en;
   logic [Cfg.NumBanks-1:0]                 acc_we;
   logic [Cfg.NumBanks-1:0][ WordAddrW-1:0] acc_addr;
   logic [Cfg.NumBanks-1:0][     LaneW-1:0] acc_lane;
   logic [Cfg.NumBanks-1:0][  ReadTagW-1:0] acc_tag;
-  logic [Cfg.NumBanks-1:0][      CtxW-1:0] acc_ctx;
   logic [Cfg.NumBanks-1:0]                 bank_busy;
+  logic [   WordAddrW-1:0]                 issue_addr;
 
   always_comb begin
     for (int l = 0; l < NumRdLanes; l++) begin
@@ -236,66 +207,54 @@ module pdl_bsch
         skid_pop[l]           = skid_pop[l] || bank_lane_grant[b][l];
       end
     end
-    for (int b = 0; b < Cfg.NumBanks; b++) begin
-      bank_wr_push[b] = stage_pop && (32'(stage_head.word.bank) == b);
-    end
   end
 
   for (genvar b = 0; b < Cfg.NumBanks; b++) begin : g_bank
     pdl_bsch_bank #(
         .Cfg       (Cfg),
-        .NumRdLanes(NumRdLanes),
-        .StampW    (StampW),
-        .DrainMark (DrainMark),
-        .LowMark   (LowMark),
-        .AgeLimit  (AgeLimit)
+        .NumRdLanes(NumRdLanes)
     ) u_bank (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .bank_on_i       (bank_on_i[b]),
-        .commit_pending_i(commit_pending_i),
-        .stamp_i         (stamp_q),
-        .rd_lane_valid_i (bank_lane_valid[b]),
-        .rd_lane_addr_i  (lane_addr),
-        .rd_lane_tag_i   (lane_tag),
-        .rd_lane_grant_o (bank_lane_grant[b]),
-        .wr_push_i       (bank_wr_push[b]),
-        .wr_addr_i       (stage_head.word.addr),
-        .wr_ctx_i        (stage_head.word.ctx),
-        .wr_stamp_i      (stage_head.stamp),
-        .wr_full_o       (bank_wr_full[b]),
-        .wr_tail_o       (bank_wr_tail[b]),
-        .rd_want_o       (bank_rd_want[b]),
-        .rd_lane_o       (bank_rd_lane[b]),
-        .rd_grant_i      (bank_rd_grant[b]),
-        .wr_want_o       (bank_wr_want[b]),
-        .wr_urgent_o     (bank_wr_urgent[b]),
-        .wr_head_o       (bank_wr_head[b]),
-        .wr_grant_i      (bank_wr_grant[b]),
-        .acc_en_o        (acc_en[b]),
-        .acc_we_o        (acc_we[b]),
-        .acc_addr_o      (acc_addr[b]),
-        .acc_lane_o      (acc_lane[b]),
-        .acc_tag_o       (acc_tag[b]),
-        .acc_ctx_o       (acc_ctx[b]),
-        .busy_o          (bank_busy[b])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .bank_on_i      (bank_on_i[b]),
+        .rd_lane_valid_i(bank_lane_valid[b]),
+        .rd_lane_addr_i (lane_addr),
+        .rd_lane_tag_i  (lane_tag),
+        .rd_lane_grant_o(bank_lane_grant[b]),
+        .rd_want_o      (bank_rd_want[b]),
+        .rd_lane_o      (bank_rd_lane[b]),
+        .rd_grant_i     (bank_rd_grant[b]),
+        .wr_grant_i     (bank_wr_grant[b]),
+        .wr_addr_i      (issue_addr),
+        .acc_en_o       (acc_en[b]),
+        .acc_we_o       (acc_we[b]),
+        .acc_addr_o     (acc_addr[b]),
+        .acc_lane_o     (acc_lane[b]),
+        .acc_tag_o      (acc_tag[b]),
+        .busy_o         (bank_busy[b])
     );
   end
 
-  // READ ISSUE, ONE BANK PER RETURN LANE
-  logic [NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_req;
-  logic [NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_grant;
+  // READ ISSUE AT NORMAL PRIORITY, ONE BANK PER RETURN LANE
+  // A bank with urgent writes asks for its lane only at low priority, so that
+  // it still reads when its write loses the pool's choice.
+  logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_req;
+  logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_grant;
+  logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_low_req;
+  logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_low_grant;
+  logic [Cfg.NumBanks-1:0]                   bank_urgent;
+  logic [Cfg.NumBanks-1:0]                   bank_rd_taken;
 
   always_comb begin
     for (int l = 0; l < NumRdLanes; l++) begin
       for (int b = 0; b < Cfg.NumBanks; b++) begin
-        lane_req[l][b] = bank_rd_want[b] && (bank_rd_lane[b] == LaneW'(l));
+        lane_req[l][b] = bank_rd_want[b] && (bank_rd_lane[b] == LaneW'(l)) && !bank_urgent[b];
       end
     end
     for (int b = 0; b < Cfg.NumBanks; b++) begin
-      bank_rd_grant[b] = 1'b0;
+      bank_rd_taken[b] = 1'b0;
       for (int l = 0; l < NumRdLanes; l++) begin
-        bank_rd_grant[b] = bank_rd_grant[b] || lane_grant[l][b];
+        bank_rd_taken[b] = bank_rd_taken[b] || lane_grant[l][b];
       end
     end
   end
@@ -311,33 +270,74 @@ module pdl_bsch
     );
   end
 
-  // WRITE ISSUE, ONE BANK PER CLOCK ON THE RAM READ PORT
-  // Banks that must write (drain, age, commit) are served ahead of banks that
-  // write only because they have no read waiting.
-  logic [Cfg.NumBanks-1:0] wr_req;
-  logic [Cfg.NumBanks-1:0] wr_urgent_req;
+  // WRITE POOL
+  logic                    issue;
+  logic [    BankIdxW-1:0] issue_bank;
+  logic [        CtxW-1:0] issue_ctx;
+  logic [    WordBits-1:0] pool_wdata;
+  logic [Cfg.NumBanks-1:0] bank_pool_held;
 
-  assign wr_urgent_req = bank_wr_want & bank_wr_urgent;
-  assign wr_req        = (|wr_urgent_req) ? wr_urgent_req : bank_wr_want;
-
-  pdl_bsch_arb #(
-      .Num(Cfg.NumBanks)
-  ) u_wr_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (wr_req),
-      .grant_o(bank_wr_grant)
+  pdl_bsch_pool #(
+      .Cfg      (Cfg),
+      .PoolDepth(PoolDepth),
+      .AgeLimit (AgeLimit),
+      .DrainMark(DrainMark),
+      .LowMark  (LowMark)
+  ) u_pool (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_i          (stage_pop),
+      .push_bank_i     (BankIdxW'(stage_head.word.bank)),
+      .push_addr_i     (stage_head.word.addr),
+      .push_ctx_i      (stage_head.word.ctx),
+      .push_age_i      (stage_head.age),
+      .push_data_i     (stage_head.word.data),
+      .full_o          (pool_full),
+      .commit_pending_i(commit_pending_i),
+      .bank_on_i       (bank_on_i),
+      .rd_taken_i      (bank_rd_taken),
+      .bank_urgent_o   (bank_urgent),
+      .bank_held_o     (bank_pool_held),
+      .issue_o         (issue),
+      .issue_bank_o    (issue_bank),
+      .issue_addr_o    (issue_addr),
+      .issue_ctx_o     (issue_ctx),
+      .wdata_o         (pool_wdata)
   );
 
   always_comb begin
-    ram_re    = |bank_wr_grant;
-    ram_raddr = '0;
     for (int b = 0; b < Cfg.NumBanks; b++) begin
-      if (bank_wr_grant[b]) begin
-        ram_raddr = ram_raddr | (RamAddrW'(b) * RamAddrW'(Cfg.WrQueueDepth)
-            + RamAddrW'(bank_wr_head[b]));
+      bank_wr_grant[b] = issue && (32'(issue_bank) == b);
+    end
+  end
+
+  // READ ISSUE AT LOW PRIORITY
+  // Lanes with no normal request go to banks with urgent writes that are not
+  // writing this clock.
+  always_comb begin
+    for (int l = 0; l < NumRdLanes; l++) begin
+      for (int b = 0; b < Cfg.NumBanks; b++) begin
+        lane_low_req[l][b] = bank_rd_want[b] && (bank_rd_lane[b] == LaneW'(l)) && bank_urgent[b]
+            && !bank_wr_grant[b] && (lane_req[l] == '0);
       end
     end
+    for (int b = 0; b < Cfg.NumBanks; b++) begin
+      bank_rd_grant[b] = bank_rd_taken[b];
+      for (int l = 0; l < NumRdLanes; l++) begin
+        bank_rd_grant[b] = bank_rd_grant[b] || lane_low_grant[l][b];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NumRdLanes; l++) begin : g_lane_low_arb
+    pdl_bsch_arb #(
+        .Num(Cfg.NumBanks)
+    ) u_arb (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (lane_low_req[l]),
+        .grant_o(lane_low_grant[l])
+    );
   end
 
   // BANK PORTS
@@ -347,7 +347,7 @@ module pdl_bsch
       bank_req_o[b].en    = acc_en[b];
       bank_req_o[b].we    = acc_we[b];
       bank_req_o[b].addr  = acc_addr[b];
-      bank_req_o[b].wdata = ram_rdata;
+      bank_req_o[b].wdata = pool_wdata;
     end
   end
 
@@ -377,30 +377,24 @@ module pdl_bsch
   );
 
   // CONTEXT WRITES PENDING
+  // A write counts until the clock it is on its bank port.
   logic [Cfg.NumCtx-1:0][PendingW-1:0] pending_q;
-  logic                                wr_issue;
-  logic [      CtxW-1:0]               wr_issue_ctx;
-
-  always_comb begin
-    wr_issue     = 1'b0;
-    wr_issue_ctx = '0;
-    for (int b = 0; b < Cfg.NumBanks; b++) begin
-      if (acc_en[b] && acc_we[b]) begin
-        wr_issue     = 1'b1;
-        wr_issue_ctx = wr_issue_ctx | acc_ctx[b];
-      end
-    end
-  end
+  logic                                wr_issue_q;
+  logic [      CtxW-1:0]               wr_issue_ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= '0;
+      wr_issue_q     <= 1'b0;
+      wr_issue_ctx_q <= '0;
+      pending_q      <= '0;
     end else begin
+      wr_issue_q     <= issue;
+      wr_issue_ctx_q <= issue_ctx;
       for (int c = 0; c < Cfg.NumCtx; c++) begin
         pending_q[c] <= pending_q[c]
             + PendingW'(wr_accept[0] && (32'(wr_i[0].ctx) == c))
             + PendingW'(wr_accept[1] && (32'(wr_i[1].ctx) == c))
-            - PendingW'(wr_issue && (32'(wr_issue_ctx) == c));
+            - PendingW'(wr_issue_q && (32'(wr_issue_ctx_q) == c));
       end
     end
   end
@@ -416,7 +410,7 @@ module pdl_bsch
   // BANK IDLE
   always_comb begin
     for (int b = 0; b < Cfg.NumBanks; b++) begin
-      bank_idle_o[b] = !bank_busy[b];
+      bank_idle_o[b] = !bank_busy[b] && !bank_pool_held[b];
       for (int e = 0; e < StageDepth; e++) begin
         if (stage_valid_q[e] && (32'(stage_q[e].word.bank) == b)) begin
           bank_idle_o[b] = 1'b0;
@@ -440,7 +434,7 @@ module pdl_bsch
       cnt_table_reads_o = cnt_table_reads_o + LaneCountW'(lane_issue[l]);
       cnt_data_reads_o  = cnt_data_reads_o + LaneCountW'(lane_issue[NumLanes+l]);
     end
-    cnt_word_writes_o = BankCountW'(wr_issue);
+    cnt_word_writes_o = BankCountW'(wr_issue_q);
   end
 
   // ASSERTIONS
@@ -473,9 +467,8 @@ module pdl_bsch
   end
 
   initial begin
-    assert ((Cfg.WrQueueDepth & (Cfg.WrQueueDepth - 1)) == 0);
-    assert (DrainMark > LowMark);
-    assert (DrainMark <= Cfg.WrQueueDepth);
+    assert (StageDepth >= 2);
+    assert ((StageDepth & (StageDepth - 1)) == 0);
     assert (32'(BankW) >= BankIdxW);
   end
 
@@ -487,6 +480,8 @@ module pdl_bsch
   logic [NumRdLanes-1:0] rd_range_ok;
   logic [NumRdLanes-1:0] rsp_requested;
   logic [NumRdLanes-1:0] lane_drained;
+  logic [NumRdLanes-1:0] lane_one_grant;
+  logic [StageDepth-1:0] stage_age_ok;
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
@@ -495,10 +490,14 @@ module pdl_bsch
           || ((32'(wr_i[k].bank) < Cfg.NumBanks) && (32'(wr_i[k].ctx) < Cfg.NumCtx));
     end
     for (int l = 0; l < NumRdLanes; l++) begin
-      rd_hold_ok[l]    = !rd_held_q[l] || (rd_valid_i[l] && (rd_i[l] == rd_held_req_q[l]));
-      rd_range_ok[l]   = !rd_valid_i[l] || (32'(rd_i[l].bank) < Cfg.NumBanks);
-      rsp_requested[l] = !rsp_valid_o[l] || (outstanding_q[l] != '0);
-      lane_drained[l]  = (outstanding_q[l] == '0);
+      rd_hold_ok[l]     = !rd_held_q[l] || (rd_valid_i[l] && (rd_i[l] == rd_held_req_q[l]));
+      rd_range_ok[l]    = !rd_valid_i[l] || (32'(rd_i[l].bank) < Cfg.NumBanks);
+      rsp_requested[l]  = !rsp_valid_o[l] || (outstanding_q[l] != '0);
+      lane_drained[l]   = (outstanding_q[l] == '0);
+      lane_one_grant[l] = $onehot0(lane_grant[l] | lane_low_grant[l]);
+    end
+    for (int e = 0; e < StageDepth; e++) begin
+      stage_age_ok[e] = !stage_valid_q[e] || (stage_q[e].age <= AgeW'(AgeLimit));
     end
   end
 
@@ -525,17 +524,29 @@ module pdl_bsch
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
       stage_valid_q
   ) == 32'(stage_count_q));
+  a_stage_age_saturates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &stage_age_ok);
   a_one_write_per_clock :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(acc_en & acc_we));
   a_one_access_per_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_rd_grant & bank_wr_grant) == '0);
+  a_one_bank_per_lane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &lane_one_grant);
   a_no_access_off :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (acc_en & ~bank_on_i) == '0);
   a_reads_per_clock :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(acc_rd) <= NumRdLanes);
   a_pending_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_issue |-> pending_q[wr_issue_ctx] != '0);
+      wr_issue_q |-> pending_q[wr_issue_ctx_q] != '0);
+  a_write_on_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_issue_q == (|(acc_en & acc_we)));
+  a_busy_bank_stays_on :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ($past(
+      bank_on_i
+  ) & ~$past(
+      bank_idle_o
+  ) & ~bank_on_i) == '0);
 `endif
 
 endmodule

@@ -2,6 +2,7 @@ rtl/pdl_pkg.sv
 rtl/pdl_bsch.sv
 rtl/pdl_bsch_arb.sv
 rtl/pdl_bsch_bank.sv
+rtl/pdl_bsch_pool.sv
 rtl/pdl_bsch_ret.sv
 rtl/pdl_cmp.sv
 rtl/pdl_dcmp.sv

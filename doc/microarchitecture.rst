@@ -63,12 +63,76 @@ of ``pdl_loc`` and lanes L to 2L - 1 carry data reads whose words go to the
 lane, which takes at most one word per clock. Words of one lane can come back
 in any order across banks and carry the request's tag.
 
-Each bank issues at most one access per clock. Reads go first, oldest first,
-until the bank's write queue reaches the drain watermark, and then writes go
-first until it falls to the low mark. A write older than the age limit, or one
-of a context with a commit waiting, goes ahead of reads. ``ctx_wr_pending_o``
-tells the packer when a context has no write left to issue, which is when its
-commit may be reported.
+Each bank issues at most one access per clock, and every read return lane
+takes at most one bank per clock.
+
+Writes
+~~~~~~
+
+Accepted words enter a staging queue of StageDepth (4) words in flops, and one
+per clock moves on into the write pool whatever its bank, so the staging queue
+waits only for a free pool entry. ``wr_ready_o`` is high while the staging
+queue has room for two words, which is a function of its registered count.
+
+The pool holds PoolDepth (16) words for all banks. Their data sits in one
+``pdl_ram_1r1w``, with one write a clock from the staging queue and one read a
+clock for the write being issued. Bank, address, context and age of each entry
+are in flops, with an age matrix that records which entries arrived earlier.
+Ages count from acceptance and saturate at AgeLimit (64), so a write that has
+waited behind reads or a late wake stays old.
+
+A pool entry is urgent when it is old, when its context has
+``commit_pending_i`` set (in that same clock), when its bank holds DrainMark (6)
+or more entries (until it falls to LowMark, 2), or when the pool holds 14 or
+more entries. Each clock one entry is issued: the oldest urgent entry of a bank
+that is on, and when there is none, the oldest entry of a bank that is on and
+takes no read in that clock. The data is read from the RAM in the issue clock
+and is on the bank port in the next clock, together with the bank's access
+register.
+
+Writes of one bank can leave in any order. This is safe because the packer
+writes every word address once between a picture's allocation and its
+release, and a bank is drained before it is released.
+
+Reads
+~~~~~
+
+Each bank has a read queue of RdQueueDepth (8) entries fed from the read lanes
+one request a clock. The head of a bank's queue asks for its return lane. A bank
+without urgent writes asks at normal priority. A bank with urgent writes asks
+at low priority, after the pool has chosen its write, and only for a lane that
+no bank asks for at normal priority. So a bank whose read loses its lane can
+still issue a write in that clock, and a bank whose urgent write loses the pool
+choice can still read. Read data comes back two clocks after the access and is
+carried to its lane through two multiplexer stages.
+
+``ctx_wr_pending_o`` tells the packer when a context has no write left to
+issue, which is when its commit may be reported. A write counts until the
+clock it is on its bank port.
+
+Bounds
+~~~~~~
+
+An entry becomes urgent at most AgeLimit clocks after its acceptance, and an
+urgent entry of a bank that is on waits only for older urgent entries, which
+are fewer than PoolDepth. The staging queue moves one word a clock whenever
+the pool is not full, and a pool at its drain mark issues one word a clock. A
+word in the scheduler is therefore on its bank port within
+StageDepth + AgeLimit + PoolDepth + 2 clocks while its bank is on. A
+context's words are urgent from the clock its commit waits, so its commit
+waits only for the words ahead of its own in the write path. The interface
+specification gives the resulting bounds at the write port.
+
+Known limits
+~~~~~~~~~~~~
+
+* A read has no age. While a bank's writes stay urgent its reads wait, so
+  reads are bounded only when the writes to their bank stop.
+* A bank whose head read loses its return lane does not issue a later read of
+  its queue that is for another lane.
+* The wake threshold counts D = 16 words of run-ahead, which is the packer
+  output queue and eight words in the scheduler. The scheduler can hold up to
+  StageDepth + PoolDepth (20) words for one bank.
 
 Release handshakes
 ------------------

@@ -225,13 +225,14 @@ then its 4 Cb blocks in z-order, then its 4 Cr blocks. These 24 blocks form
 one address group. The CTUs of a row are taken from left to right.
 
 A CTU row is written by one context and closed by a commit beat. A context
-with no open row accepts, as a row start, the first block of any uncommitted
-CTU row of any ALLOCATED slot. The first block of CTU row r is the luma block
-at x = 0, y = r * CTU / 4. Every later beat of the context must be the next
-position in the order that lies inside the picture, and the row is closed by a
-commit beat whose ``y`` is that row, once every block of the row inside the
-picture has been written. Several contexts write their rows in parallel and
-their beats can be interleaved in any way.
+with no open row accepts, as a row start, the first block of any CTU row of an
+ALLOCATED slot that is neither committed nor open in another context. The
+first block of CTU row r is the luma block at x = 0, y = r * CTU / 4. Every
+later beat of the context must be the next position in the order that lies
+inside the picture, and the row is closed by a commit beat whose ``y`` is that
+row, once every block of the row inside the picture has been written. Several
+contexts write their rows in parallel and their beats can be interleaved in
+any way.
 
 Positions of the CTU grid outside the picture are never written. The block
 inserts a filler block (M = 0, R = 0, so BD bits of zero) for each of them.
@@ -246,9 +247,11 @@ Write errors
 A beat that breaks the rules is dropped and flagged. The context keeps its
 state and waits for the position it expected. The error record (ERR_INFO and
 ERR_POS) holds the dropped beat's own slot, context, plane, x and y fields,
-also for a commit. A row counts as committed for the row-start check once its
-commit has been reported, that is once its committed bit is set. Writing one
-row from two contexts is not allowed and is not detected.
+also for a commit. For the row-start check a row is committed from the clock
+its commit beat is accepted, whether or not the commit has been reported yet,
+and a row that another context has open is refused as well. A CTU row is
+therefore started at most once between the ALLOC and the RELEASE of its slot,
+which the chain bound below relies on.
 
 .. list-table::
    :header-rows: 1
@@ -257,7 +260,7 @@ row from two contexts is not allowed and is not detected.
      - Flag
    * - Beat or commit for a slot that is not ALLOCATED when it reaches the packer, including beats accepted before a release of their slot
      - write slot error
-   * - Block at another position than the context's next one, row start for a committed row, block other than a row start for a context with no open row
+   * - Block at another position than the context's next one, row start for a row that is committed or open in another context, block other than a row start for a context with no open row
      - write order error
    * - Commit before the row is complete, or with another row than the open one, or for a context with no open row
      - write order error
@@ -565,7 +568,9 @@ Where requests meet
    * - A beat and a commit of another context for the same picture
      - Order is free. Each context's layout depends only on the order the beats were accepted.
    * - A row start for a row whose commit beat has been accepted but not yet reported
-     - Either outcome is allowed: the beat is accepted or dropped as a write order error. Software must not start a committed row.
+     - The beat is dropped as a write order error, as for a row whose commit has been reported.
+   * - Row starts of two contexts for the same row
+     - The first one accepted opens the row. The other is dropped as a write order error while the row is open or committed.
    * - Page takes of two contexts in the same picture
      - Served in beat order. Fillers of a block are served before any later beat.
    * - ALLOC and a beat for that slot within a few clocks of each other

@@ -42,6 +42,21 @@ that follow it, and decides page takes in that order. Page numbers come back
 from ``pdl_pwr`` through an in-order response queue, so several takes can be
 outstanding. Completed words leave through an output queue on two write lanes.
 
+The sequencer checks a row start against three sources:
+
+* the committed bit from ``pdl_regs``, read when the beat enters the
+  sequencer and set afterwards by any commit report for the same row while
+  the beat waits there, because the register read does not yet see a report
+  made in the clock of the read;
+* the open row of every context;
+* a record per context of the commits it has accepted and not yet reported,
+  two entries each. An entry is cleared by the matching report or when its
+  slot leaves ALLOCATED.
+
+A context cannot hold a third unreported commit. The first one waits in
+stage 4 for its writes to issue, a second one stalls stage 4 behind it, and a
+row has at least 24 steps, more than the three stages behind stage 4 can hold.
+
 Page takes
 ~~~~~~~~~~
 

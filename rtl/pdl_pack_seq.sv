@@ -23,6 +23,10 @@ module pdl_pack_seq
     output logic [ RowW-1:0] row_query_row_o,
     input  logic             row_query_committed_i,
 
+    input logic             report_valid_i,  // row commit reported to the register block
+    input logic [SlotW-1:0] report_slot_i,
+    input logic [ RowW-1:0] report_row_i,
+
     output logic  step_valid_o,
     input  logic  step_ready_i,
     output step_t step_o,
@@ -42,6 +46,7 @@ module pdl_pack_seq
   localparam int unsigned UnitW = 4;
   localparam int unsigned BlkIdxW = 5;
   localparam int unsigned CoordW = 14;  // block coordinate before truncation
+  localparam int unsigned ClosedDepth = 2;  // accepted commits of a context not yet reported
 
   typedef struct packed {
     pdl_plane_e       plane;
@@ -94,6 +99,8 @@ module pdl_pack_seq
   logic              beat_row_committed_q;
   logic  [ RowW-1:0] beat_row_q;
   logic              beat_take;
+  logic              in_reported;
+  logic              beat_reported;
 
   assign in_row_mask = (BlkYW'(4) << geom_i.ctu_size) - 1'b1;
   assign in_row = RowW'(in_blk_i.y >> (2 + geom_i.ctu_size));
@@ -105,11 +112,26 @@ module pdl_pack_seq
   assign row_query_row_o = in_row;
   assign in_ready_o = !beat_valid_q || beat_take;
 
+  // A report in the query clock is not in the answer yet, and one while the beat waits
+  // here comes after it, so both are folded into the beat's committed flag.
+  assign in_reported = report_valid_i && (report_slot_i == in_blk_i.slot) &&
+      (report_row_i == in_row);
+  assign beat_reported = report_valid_i && (report_slot_i == beat_q.slot) &&
+      (report_row_i == beat_row_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
     end else if (in_ready_o) begin
       beat_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_ready_o && in_valid_i) begin
+      beat_row_committed_q <= row_query_committed_i || in_reported;
+    end else if (beat_reported) begin
+      beat_row_committed_q <= 1'b1;
     end
   end
 
@@ -119,44 +141,43 @@ module pdl_pack_seq
       beat_q <= in_blk_i;
       beat_q.bits <= in_blk_i.bits & ~({MaxBlockBits{1'b1}} << in_blk_i.size);
       beat_row_shape_q <= in_row_shape;
-      beat_row_committed_q <= row_query_committed_i;
       beat_row_q <= in_row;
     end
   end
 
   // CONTEXT STATE
-  logic [ NumCtx-1:0]              row_open_q;
-  logic [ NumCtx-1:0][  SlotW-1:0] slot_q;
-  logic [ NumCtx-1:0][   RowW-1:0] row_q;
-  logic [ NumCtx-1:0][   ColW-1:0] col_q;
-  logic [ NumCtx-1:0][  UnitW-1:0] unit_q;
-  logic [ NumCtx-1:0][BlkIdxW-1:0] blk_q;
-  pos_t [ NumCtx-1:0]              expect_q;
-  logic [ NumCtx-1:0]              row_end_q;
-  logic [ NumCtx-1:0]              page_open_q;
-  logic [ NumCtx-1:0][  SlotW-1:0] page_slot_q;
-  logic [ NumCtx-1:0][   PosW-1:0] bit_pos_q;
-  logic [ NumCtx-1:0]              last_commit_valid_q;
-  logic [ NumCtx-1:0][  SlotW-1:0] last_commit_slot_q;
-  logic [ NumCtx-1:0][   RowW-1:0] last_commit_row_q;
+  logic [ NumCtx-1:0]                             row_open_q;
+  logic [ NumCtx-1:0][      SlotW-1:0]            slot_q;
+  logic [ NumCtx-1:0][       RowW-1:0]            row_q;
+  logic [ NumCtx-1:0][       ColW-1:0]            col_q;
+  logic [ NumCtx-1:0][      UnitW-1:0]            unit_q;
+  logic [ NumCtx-1:0][    BlkIdxW-1:0]            blk_q;
+  pos_t [ NumCtx-1:0]                             expect_q;
+  logic [ NumCtx-1:0]                             row_end_q;
+  logic [ NumCtx-1:0]                             page_open_q;
+  logic [ NumCtx-1:0][      SlotW-1:0]            page_slot_q;
+  logic [ NumCtx-1:0][       PosW-1:0]            bit_pos_q;
+  logic [ NumCtx-1:0][ClosedDepth-1:0]            closed_valid_q;
+  logic [ NumCtx-1:0][ClosedDepth-1:0][SlotW-1:0] closed_slot_q;
+  logic [ NumCtx-1:0][ClosedDepth-1:0][ RowW-1:0] closed_row_q;
 
-  logic                            filler_q;
-  logic [CtxIdxW-1:0]              filler_ctx_q;
+  logic                                           filler_q;
+  logic [CtxIdxW-1:0]                             filler_ctx_q;
 
   // SOURCE SELECT
-  logic                            filler_live;
-  logic                            filler_go;
-  logic                            beat_go;
-  logic [CtxIdxW-1:0]              ctx;
-  logic                            ctx_ok;
-  logic                            slot_ok;
-  logic                            order_ok;
-  logic                            recent_commit;
-  logic                            accept;
-  logic                            slot_err;
-  logic                            order_err;
-  logic                            block_step;
-  logic                            row_start;
+  logic                                           filler_live;
+  logic                                           filler_go;
+  logic                                           beat_go;
+  logic [CtxIdxW-1:0]                             ctx;
+  logic                                           ctx_ok;
+  logic                                           slot_ok;
+  logic                                           order_ok;
+  logic                                           row_taken;
+  logic                                           accept;
+  logic                                           slot_err;
+  logic                                           order_err;
+  logic                                           block_step;
+  logic                                           row_start;
 
   assign filler_live = filler_q && row_open_q[filler_ctx_q] && slot_alloc_i[slot_q[filler_ctx_q]];
   assign filler_go = filler_live && step_ready_i;
@@ -166,12 +187,18 @@ module pdl_pack_seq
   assign ctx = filler_q ? filler_ctx_q : CtxIdxW'(beat_q.ctx);
   assign slot_ok = slot_alloc_i[beat_q.slot];
 
+  // Row open in a context, or closed by a commit that is not reported yet
   always_comb begin
-    recent_commit = 1'b0;
+    row_taken = 1'b0;
     for (int c = 0; c < NumCtx; c++) begin
-      if (last_commit_valid_q[c] && (last_commit_slot_q[c] == beat_q.slot) &&
-          (last_commit_row_q[c] == beat_row_q)) begin
-        recent_commit = 1'b1;
+      if (row_open_q[c] && (slot_q[c] == beat_q.slot) && (row_q[c] == beat_row_q)) begin
+        row_taken = 1'b1;
+      end
+      for (int k = 0; k < ClosedDepth; k++) begin
+        if (closed_valid_q[c][k] && (closed_slot_q[c][k] == beat_q.slot) &&
+            (closed_row_q[c][k] == beat_row_q)) begin
+          row_taken = 1'b1;
+        end
       end
     end
   end
@@ -186,7 +213,7 @@ module pdl_pack_seq
           (expect_q[ctx].plane == beat_q.plane) && (expect_q[ctx].x == beat_q.x) &&
           (expect_q[ctx].y == beat_q.y);
     end else begin
-      order_ok = beat_row_shape_q && !beat_row_committed_q && !recent_commit;
+      order_ok = beat_row_shape_q && !beat_row_committed_q && !row_taken;
     end
   end
 
@@ -291,25 +318,32 @@ module pdl_pack_seq
 
   assign step_valid_o = accept || filler_go;
 
+  // CLOSED ROW RECORD
+  // A context holds at most two unreported commits: one waiting for its writes to
+  // issue and one stalled behind it, with fewer than a row of steps in between.
+  logic [$clog2(ClosedDepth)-1:0] closed_free;
+
+  assign closed_free = closed_valid_q[ctx][0] ? 1'b1 : 1'b0;
+
   // STATE UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_open_q          <= '0;
-      slot_q              <= '0;
-      row_q               <= '0;
-      col_q               <= '0;
-      unit_q              <= '0;
-      blk_q               <= '0;
-      expect_q            <= '0;
-      row_end_q           <= '0;
-      page_open_q         <= '0;
-      page_slot_q         <= '0;
-      bit_pos_q           <= '0;
-      last_commit_valid_q <= '0;
-      last_commit_slot_q  <= '0;
-      last_commit_row_q   <= '0;
-      filler_q            <= 1'b0;
-      filler_ctx_q        <= '0;
+      row_open_q     <= '0;
+      slot_q         <= '0;
+      row_q          <= '0;
+      col_q          <= '0;
+      unit_q         <= '0;
+      blk_q          <= '0;
+      expect_q       <= '0;
+      row_end_q      <= '0;
+      page_open_q    <= '0;
+      page_slot_q    <= '0;
+      bit_pos_q      <= '0;
+      closed_valid_q <= '0;
+      closed_slot_q  <= '0;
+      closed_row_q   <= '0;
+      filler_q       <= 1'b0;
+      filler_ctx_q   <= '0;
     end else begin
       // Contexts bound to a slot that left ALLOCATED are cleared.
       for (int c = 0; c < NumCtx; c++) begin
@@ -320,8 +354,11 @@ module pdl_pack_seq
           page_open_q[c] <= 1'b0;
           bit_pos_q[c]   <= '0;
         end
-        if (!slot_alloc_i[last_commit_slot_q[c]]) begin
-          last_commit_valid_q[c] <= 1'b0;
+        for (int k = 0; k < ClosedDepth; k++) begin
+          if (!slot_alloc_i[closed_slot_q[c][k]] || (report_valid_i &&
+              (report_slot_i == closed_slot_q[c][k]) && (report_row_i == closed_row_q[c][k]))) begin
+            closed_valid_q[c][k] <= 1'b0;
+          end
         end
       end
 
@@ -346,11 +383,11 @@ module pdl_pack_seq
       end
 
       if (accept && beat_q.commit) begin
-        row_open_q[ctx]          <= 1'b0;
-        bit_pos_q[ctx]           <= commit_bit_pos;
-        last_commit_valid_q[ctx] <= 1'b1;
-        last_commit_slot_q[ctx]  <= beat_q.slot;
-        last_commit_row_q[ctx]   <= row_q[ctx];
+        row_open_q[ctx] <= 1'b0;
+        bit_pos_q[ctx] <= commit_bit_pos;
+        closed_valid_q[ctx][closed_free] <= 1'b1;
+        closed_slot_q[ctx][closed_free] <= beat_q.slot;
+        closed_row_q[ctx][closed_free] <= row_q[ctx];
       end
     end
   end
@@ -405,6 +442,9 @@ module pdl_pack_seq
   a_bit_pos_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       block_step |-> next_bit_pos <= PosW'(PageBits));
+  a_closed_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && beat_q.commit |-> !closed_valid_q[ctx][closed_free]);
   a_filler_only_open_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       filler_go |-> row_open_q[filler_ctx_q] && !row_end_q[filler_ctx_q]);

@@ -942,6 +942,32 @@ module pdl_pack_tb;
     check(expected_errors.size() == 0, "error reports missing");
   endtask
 
+  // A context commits two rows back to back. The words of the second row keep
+  // the first commit from being reported, so the row starts that follow meet
+  // one committed row that is reported late and one that is not reported yet.
+  task automatic test_restart();
+    gap_percent = 0;
+    wr_ready_percent = 100;
+    take_ready_percent = 100;
+    take_delay_max = 0;
+    issue_delay_max = 0;
+    reset_dut(16, 256, 64, Large);
+    allocate(6);
+    stim.content = ContentFull;
+    whole_row(0, 6, 0, 1);
+    whole_row(0, 6, 1, 1);
+    stim.open_row(1, 6, 0);
+    send(stim.block(1, 2), 1);
+    stim.open_row(2, 6, 1);
+    send(stim.block(2, 2), 1);
+    stim.content = ContentMixed;
+    whole_row(1, 6, 2, 1);
+    whole_row(2, 6, 3, 1);
+    drain();
+    check(expected_errors.size() == 0, "error reports missing");
+    check(model.watermark(6) == 4, $sformatf("slot 6 watermark %0d of 4", model.watermark(6)));
+  endtask
+
   // RANDOM TESTS
 
   // Up to NumCtx contexts in two or three pictures, random gaps and
@@ -976,8 +1002,8 @@ module pdl_pack_tb;
           if (!slot_live[job / 256]) continue;
           stim.content = content_e'($urandom_range(2));
           whole_row(c, job / 256, job % 256, 0);
-          // Bad beats never start a row, because whether a row start meets
-          // a just-committed row depends on when its commit is reported.
+          // Bad beats never start a row, so every planned row stays free
+          // for the context it is given to.
           if (!with_release && chance(20)) begin
             pdl_wr_beat_t beat;
             beat = '0;
@@ -1154,6 +1180,7 @@ module pdl_pack_tb;
         test_filler_race();
       end
       "errors": test_errors();
+      "restart": test_restart();
       "random": test_random(0);
       "release": test_random(1);
       "cancel": test_cancel();

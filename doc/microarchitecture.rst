@@ -36,6 +36,14 @@ depth, min and max trees, range width and deltas, one delta layout per R, and
 placement of M and the deltas. Commit beats pass through it in order. Its
 ``hold_i`` input closes the write port while the configuration error is set.
 
+Every beat in the compressor carries a live bit that is set once its slot has
+been ALLOCATED while the beat was there. A live beat whose slot is no longer
+ALLOCATED is discarded at the next clock edge. The compressor therefore
+reports no busy slots to the release sequencer. The sequencer looks at the
+packer's idle report no earlier than the clock after the slot left ALLOCATED,
+when the compressor no longer holds a live beat of the slot, and the beat that
+leaves stage E in the first clock is counted by the packer's own input.
+
 ``pdl_pack`` keeps every context's packing state in flops and runs one shared
 datapath. A sequencer expands each beat into the beat itself and the fillers
 that follow it, and decides page takes in that order. Page numbers come back

@@ -22,9 +22,8 @@ module pdl_cmp
     output cblk_t    out_blk_o,
 
     // Beats of a slot that leaves ALLOCATED are discarded here, so a release
-    // never waits behind a stalled packer. slot_busy_o covers the live ones.
-    input  logic [NumSlots-1:0] slot_alloc_i,
-    output logic [NumSlots-1:0] slot_busy_o
+    // never waits behind a stalled packer.
+    input logic [NumSlots-1:0] slot_alloc_i
 );
 
   localparam int unsigned NumStages = 5;
@@ -255,21 +254,12 @@ module pdl_cmp
   assign out_valid_o = valid_q[NumStages-1];
   assign out_blk_o = blk_e_q;
 
-  // SLOT OCCUPANCY
+  // STAGE SLOTS
   assign stage_slot[0] = tag_a_q.slot;
   assign stage_slot[1] = tag_b_q.slot;
   assign stage_slot[2] = tag_c_q.slot;
   assign stage_slot[3] = tag_d_q.slot;
   assign stage_slot[4] = blk_e_q.slot;
-
-  always_comb begin
-    slot_busy_o = '0;
-    for (int s = 0; s < NumStages; s++) begin
-      if (valid_q[s] && live_q[s]) begin
-        slot_busy_o[stage_slot[s]] = 1'b1;
-      end
-    end
-  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -46,7 +46,6 @@ module pdl_pack
     output logic     err_valid_o,
     output pdl_err_t err_o,
 
-    input  logic [NumSlots-1:0] upstream_busy_i,  // beats of the slot still inside pdl_cmp
     output logic [NumSlots-1:0] slot_idle_o
 );
 
@@ -622,7 +621,7 @@ module pdl_pack
         busy[commit_slot_q[c]] = 1'b1;
       end
     end
-    slot_idle_o = ~busy & ~upstream_busy_i;
+    slot_idle_o = ~busy;
   end
 
   // ASSERTIONS

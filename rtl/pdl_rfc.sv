@@ -78,7 +78,6 @@ module pdl_rfc
   logic                                                       cblk_valid;
   logic                                                       cblk_ready;
   pdl_cblk_t                                                  cblk;
-  logic           [    NumSlots-1:0]                          cmp_busy;
 
   logic                                                       take_valid;
   logic                                                       take_ready;
@@ -163,8 +162,7 @@ module pdl_rfc
       .out_valid_o    (cblk_valid),
       .out_ready_i    (cblk_ready),
       .out_blk_o      (cblk),
-      .slot_alloc_i   (slot_alloc),
-      .slot_busy_o    (cmp_busy)
+      .slot_alloc_i   (slot_alloc)
   );
 
   // PACKER
@@ -201,7 +199,6 @@ module pdl_rfc
       .row_query_committed_i(row_query_committed),
       .err_valid_o          (wr_err_valid),
       .err_o                (wr_err),
-      .upstream_busy_i      (cmp_busy),
       .slot_idle_o          (pack_idle)
   );
 

@@ -106,7 +106,6 @@ module pdl_pack_tb;
       .row_query_committed_i(row_query_committed),
       .err_valid_o          (err_valid),
       .err_o                (err),
-      .upstream_busy_i      ('0),
       .slot_idle_o          (slot_idle)
   );
 

@@ -468,8 +468,9 @@ so it is awake when the current bank fills. The threshold in pages is
    ceil((WAKE_LATENCY * FILL_RATE + D * 128) / 32,768) + NumCtx + 1
 
 with D = 16. It is shown in WAKE_THRESHOLD. When the threshold is not smaller
-than the data pages of a picture's first bank (bank pages minus T), or the
-sequence geometry is beyond the build, the configuration error is flagged and
+than the data pages of a picture's first bank (bank pages minus T), when the
+sequence geometry is beyond the build, or when its chain bound (below) is over
+8 banks, the configuration error is flagged and
 ``wr_ready_o`` is held low until the configuration is corrected. No beat is
 lost.
 
@@ -479,6 +480,100 @@ writer and flags pool empty. Writing resumes by itself when the bank wakes or
 a bank is freed. A bank taken ahead for a picture that completes without
 using it is powered down, once its acknowledge has risen, and returned to the
 pool.
+
+Chain bound
+~~~~~~~~~~~
+
+The banks a picture can need follow from the geometry registers (SEQ_CFG.CTU,
+SEQ_CFG.BD10, PIC_SIZE.WIDTH and PIC_SIZE.HEIGHT). With W, G, H and T as in
+the address table and BD the sample depth, the picture needs at most
+
+   P = T + H * ceil(W * G * 408 * BD / 32,768) pages
+
+and at most ceil(P / bank pages) banks, its chain bound. A group of 24
+full-range blocks is 408 * BD bits, and a row holds W * G groups. The bound
+holds for every picture for these reasons:
+
+* A filler is BD bits, less than any real block.
+* A row is started once, and a context takes a fresh page (no open page, or
+  an open page of another slot) only at a row start. Every other take follows
+  a page that the context filled to its last bit, because blocks are split
+  across pages.
+* The pages a context takes between two fresh takes hold consecutive rows
+  with nothing between them but the padding of each commit to a word, so
+  they are at most the sum of ceil(row bits / 32,768) over those rows.
+
+Summed over the picture, this covers the partial page at the end of every
+row, every page abandoned when a context moves to another picture or is
+cleared, and the padding. The block takes no further bank for a slot, ahead
+of time or at a page take, once its chain holds the chain bound. When P is
+more than 8 times the bank pages, the configuration error is flagged.
+
+The bound is largest for the largest picture, so every geometry within a
+build's maximum is covered by the table below. On both builds a chain bound
+over 8 banks is therefore reached only by a geometry beyond the build, which
+also sets GEOM_ERR (for example 1920x2176 at CTU 16 on the small build, with
+P = 1,697). The 28 banks of the small build hold four pictures at the bound.
+
+.. list-table:: Chain bound at the largest picture
+   :header-rows: 1
+
+   * - Build and depth
+     - CTU
+     - W * G, H
+     - Pages per row
+     - T
+     - P
+     - Banks
+   * - small, 8 bit
+     - 16
+     - 120, 68
+     - 12
+     - 33
+     - 849
+     - 7
+   * - small, 8 bit
+     - 32
+     - 240, 34
+     - 24
+     - 33
+     - 849
+     - 7
+   * - small, 8 bit
+     - 64
+     - 480, 17
+     - 48
+     - 32
+     - 848
+     - 7
+   * - large, 10 bit
+     - 16
+     - 240, 136
+     - 30
+     - 129
+     - 4,209
+     - 5
+   * - large, 10 bit
+     - 32
+     - 480, 68
+     - 60
+     - 128
+     - 4,208
+     - 5
+   * - large, 10 bit
+     - 64
+     - 960, 34
+     - 120
+     - 128
+     - 4,208
+     - 5
+   * - large, 8 bit
+     - 16, 32, 64
+     - as above
+     - 24, 48, 96
+     - 129, 128, 128
+     - 3,393, 3,392, 3,392
+     - 4
 
 Registers
 ---------
@@ -530,7 +625,7 @@ Errors and conditions
    * - Beat out of order, beat for a committed row, early commit
      - dropped
      - IRQ_STATUS.WR_ORDER_ERR, ERR_INFO
-   * - Threshold too large, or geometry beyond the build
+   * - Threshold too large, geometry beyond the build, or chain bound over 8 banks
      - write port held, nothing dropped
      - IRQ_STATUS.CFG_ERR, GEOMETRY.CFG_ERR
    * - No free bank when one is needed

@@ -325,8 +325,9 @@ Configuration registers
      - 24
      - RO
      - from pdl_pwr
-     - Configuration error as reported by pdl_pwr (``cfg_err_i``). While it is set the
-       write port is held not ready.
+     - Configuration error as reported by pdl_pwr (``cfg_err_i``): the wake threshold
+       leaves no data page in the first bank, GEOM_ERR, or the chain bound is over 8
+       banks. While it is set the write port is held not ready.
    * - GEOM_ERR
      - 25
      - RO
@@ -433,7 +434,8 @@ Picture table
      - 19:16
      - RO
      - from pdl_pwr
-     - Banks in the slot's chain, 0 to 8
+     - Banks in the slot's chain, from 0 up to the geometry's chain bound, which is at
+       most 8 (see `Chain bound`_)
    * - CHAIN_CUR
      - 26:24
      - RO

@@ -12,7 +12,7 @@ module pdl_pwr
     input logic rst_ni,
 
     // Configuration
-    // Only the table pages and the error flag of the geometry are used here.
+    // Only the row and table sizes, the depth and the error flag are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  pdl_geom_t        geom_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -91,8 +91,9 @@ module pdl_pwr
   logic       [  NumBanks-1:0]                 bank_free;
   logic       [  NumBanks-1:0]                 bank_off;
 
-  // THRESHOLD
+  // THRESHOLD AND CHAIN BOUND
   logic       [PageCountW-1:0]                 prefetch_page;
+  logic       [      LenW-1:0]                 chain_limit;
 
   // TAKE QUEUE
   logic                                        take_full;
@@ -167,9 +168,13 @@ module pdl_pwr
       .wake_latency_i (wake_latency_i),
       .fill_rate_i    (fill_rate_i),
       .table_pages_i  (geom_i.table_pages),
+      .bd10_i         (geom_i.bd10),
+      .row_words_i    (geom_i.row_words),
+      .height_ctus_i  (geom_i.height_ctus),
       .geom_err_i     (geom_i.err),
       .threshold_o    (wake_threshold_o),
       .prefetch_page_o(prefetch_page),
+      .chain_limit_o  (chain_limit),
       .cfg_err_o      (cfg_err_o)
   );
 
@@ -234,7 +239,7 @@ module pdl_pwr
   assign take_grant = head_valid && head_alloc && head_placed && head_awake;
   assign stall_late = head_valid && head_alloc && head_placed && !head_awake;
   assign stall_pool = head_valid && head_alloc && !head_placed &&
-      (!pool_any || (head_len == MaxLen));
+      (!pool_any || (head_len >= chain_limit));
   assign take_pop = take_cancel || take_grant;
 
   // POOL PICK
@@ -253,7 +258,7 @@ module pdl_pwr
     for (int s = 0; s < SlotCount; s++) begin
       first_req[s] = need_first_q[s] || (alloc_valid_i && (alloc_slot_i == SlotW'(s)));
       grow_req[s] = slot_alloc_i[s] && (len_q[s] != '0) && (len_q[s] == LenW'(cur_q[s]) + 1'b1) &&
-          (len_q[s] != MaxLen) && !(unused_busy_q && (unused_slot_q == SlotW'(s))) &&
+          (len_q[s] < chain_limit) && !(unused_busy_q && (unused_slot_q == SlotW'(s))) &&
           (((page_q[s] >= prefetch_page) && !slot_complete_i[s]) ||
            (head_valid && (head_slot == SlotW'(s)) && (page_q[s] == FullPage)));
     end
@@ -551,6 +556,12 @@ module pdl_pwr
   assert property (@(posedge clk_i) disable iff (!rst_ni) len_q[head_slot] <= MaxLen);
   a_page_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_page <= FullPage);
+  a_chain_limit_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chain_limit <= MaxLen);
+  // The chain bound of the geometry covers every take, so no take waits for a ninth bank.
+  a_take_within_chain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid && head_alloc && head_full |-> LenW'(head_cur) + 1'b1 < chain_limit);
 `endif
 
 endmodule

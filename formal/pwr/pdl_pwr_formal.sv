@@ -68,6 +68,9 @@ module pdl_pwr_formal
   always_comb begin
     geom             = '0;
     geom.table_pages = 8'd1;
+    // Chain bound of 33 pages, so a chain can take every bank
+    geom.row_words   = 10'd11;
+    geom.height_ctus = 8'd32;
   end
 
   pdl_pwr #(

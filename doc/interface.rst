@@ -104,7 +104,7 @@ All ports are synchronous to ``clk_i``. N is NumPorts and B is NumBanks.
    * - ``wr_ready_o``
      - out
      - 1
-     - write beat accepted when valid and ready are both high
+     - write beat accepted when valid and ready are both high, driven from flops
    * - ``wr_beat_i``
      - in
      - ``pdl_wr_beat_t``
@@ -214,6 +214,17 @@ Beat format
 
 Sample bits at or above the configured bit depth are ignored. Only 4:2:0 is
 supported, so a chroma plane has half the luma width and height.
+
+Flow control
+~~~~~~~~~~~~
+
+The port takes one beat per clock while the units behind it keep up.
+``wr_ready_o`` comes from flops and does not depend on ``wr_valid_i``. A beat
+accepted in a clock where the compressor cannot move it on waits in a one-beat
+skid register, and ``wr_ready_o`` is then low until that beat has moved on, so
+the port is closed for at least one clock after every stall. The beat waiting
+there is passed on first, so the compressor loses no clock. ``wr_ready_o`` is
+also low while the configuration error is set.
 
 Order of blocks
 ~~~~~~~~~~~~~~~

@@ -36,13 +36,23 @@ depth, min and max trees, range width and deltas, one delta layout per R, and
 placement of M and the deltas. Commit beats pass through it in order. Its
 ``hold_i`` input closes the write port while the configuration error is set.
 
-Every beat in the compressor carries a live bit that is set once its slot has
-been ALLOCATED while the beat was there. A live beat whose slot is no longer
-ALLOCATED is discarded at the next clock edge. The compressor therefore
-reports no busy slots to the release sequencer. The sequencer looks at the
-packer's idle report no earlier than the clock after the slot left ALLOCATED,
-when the compressor no longer holds a live beat of the slot, and the beat that
-leaves stage E in the first clock is counted by the packer's own input.
+The stall chain runs from the packer's output queue and the power manager's
+take queue back through every packer stage and every compressor stage, about
+twelve gate levels. We end it at a one-beat skid register in front of stage A
+rather than at ``wr_ready_o``. The port's ready is then ``run_q``, the
+configuration error and the skid's valid bit, all flops. A beat accepted while
+stage A is stalled waits in the skid register, the port closes for the next
+clock, and stage A takes the skid beat ahead of the port. Beats arrive at
+stage A without a gap, so the rate stays one per clock.
+
+Every beat in the compressor, the skid register included, carries a live bit
+that is set once its slot has been ALLOCATED while the beat was there. A live
+beat whose slot is no longer ALLOCATED is discarded at the next clock edge.
+The compressor therefore reports no busy slots to the release sequencer. The
+sequencer looks at the packer's idle report no earlier than the clock after
+the slot left ALLOCATED, when the compressor no longer holds a live beat of
+the slot, and the beat that leaves stage E in the first clock is counted by
+the packer's own input.
 
 ``pdl_pack`` keeps every context's packing state in flops and runs one shared
 datapath. A sequencer expands each beat into the beat itself and the fillers

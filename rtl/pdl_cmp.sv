@@ -44,14 +44,53 @@ module pdl_cmp
   } tag_t;
 
   // PIPELINE CONTROL
-  logic                            run_q;
-  logic [NumStages-1:0]            valid_q;
-  logic [NumStages-1:0]            load;
-  logic                            accept;
-  logic [NumStages-1:0]            live_q;  // the beat's slot was ALLOCATED while it was here
-  logic [NumStages-1:0]            kill;
-  logic [NumStages-1:0]            keep;
-  logic [NumStages-1:0][SlotW-1:0] stage_slot;
+  logic                                run_q;
+  logic     [NumStages-1:0]            valid_q;
+  logic     [NumStages-1:0]            load;
+  logic                                accept;
+  logic     [NumStages-1:0]            live_q;  // the beat's slot was ALLOCATED while it was here
+  logic     [NumStages-1:0]            kill;
+  logic     [NumStages-1:0]            keep;
+  logic     [NumStages-1:0][SlotW-1:0] stage_slot;
+
+  // SKID REGISTER
+  // The port's ready comes from flops only, so a beat accepted in a clock where stage A
+  // cannot load waits here, and the port closes until it has moved on.
+  logic                                skid_valid_q;
+  logic                                skid_live_q;
+  wr_beat_t                            skid_beat_q;
+  logic                                skid_kill;
+  logic                                src_valid;
+  logic                                src_live;
+  wr_beat_t                            src_beat;
+
+  assign skid_kill = skid_valid_q && skid_live_q && !slot_alloc_i[skid_beat_q.slot];
+  assign src_valid = skid_valid_q ? !skid_kill : accept;
+  assign src_live = skid_valid_q ? (skid_live_q || slot_alloc_i[skid_beat_q.slot]) :
+      slot_alloc_i[in_beat_i.slot];
+  assign src_beat = skid_valid_q ? skid_beat_q : in_beat_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+      skid_live_q  <= 1'b0;
+    end else if (skid_valid_q) begin
+      if (load[0] || skid_kill) begin
+        skid_valid_q <= 1'b0;
+      end else begin
+        skid_live_q <= src_live;
+      end
+    end else if (accept && !load[0]) begin
+      skid_valid_q <= 1'b1;
+      skid_live_q  <= src_live;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept && !load[0]) begin
+      skid_beat_q <= in_beat_i;
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < NumStages; s++) begin
@@ -67,7 +106,7 @@ module pdl_cmp
     end
   end
 
-  assign in_ready_o      = run_q && !hold_i && load[0];
+  assign in_ready_o      = run_q && !hold_i && !skid_valid_q;
   assign accept          = in_valid_i && in_ready_o;
   assign beat_accepted_o = accept;
 
@@ -80,8 +119,8 @@ module pdl_cmp
     end else begin
       run_q <= 1'b1;
       if (load[0]) begin
-        valid_q[0] <= accept;
-        live_q[0]  <= slot_alloc_i[in_beat_i.slot];
+        valid_q[0] <= src_valid;
+        live_q[0]  <= src_live;
       end else begin
         valid_q[0] <= keep[0];
         live_q[0]  <= live_q[0] || slot_alloc_i[stage_slot[0]];
@@ -106,18 +145,18 @@ module pdl_cmp
   assign bd10_in = HasBd10 && bd10_i;
 
   always_ff @(posedge clk_i) begin
-    if (load[0] && accept) begin
+    if (load[0] && src_valid) begin
       tag_a_q <= '{
-          commit: in_beat_i.commit,
-          ctx: in_beat_i.ctx,
-          slot: in_beat_i.slot,
-          plane: in_beat_i.plane,
-          x: in_beat_i.x,
-          y: in_beat_i.y,
+          commit: src_beat.commit,
+          ctx: src_beat.ctx,
+          slot: src_beat.slot,
+          plane: src_beat.plane,
+          x: src_beat.x,
+          y: src_beat.y,
           bd10: bd10_in
       };
       for (int i = 0; i < BlockSamples; i++) begin
-        samples_a_q[i] <= bd10_in ? in_beat_i.samples[i] : {2'b00, in_beat_i.samples[i][7:0]};
+        samples_a_q[i] <= bd10_in ? src_beat.samples[i] : {2'b00, src_beat.samples[i][7:0]};
       end
     end
   end
@@ -267,6 +306,11 @@ module pdl_cmp
   assert property (@(posedge clk_i) !rst_ni |-> !in_ready_o);
   a_hold_closes_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !in_ready_o);
+  a_skid_not_overwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !skid_valid_q);
+  a_skid_drains :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      skid_valid_q && load[0] |=> !skid_valid_q);
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && !out_ready_i && !kill[NumStages-1] |=> out_valid_o && $stable(

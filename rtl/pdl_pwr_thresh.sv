@@ -102,7 +102,8 @@ module pdl_pwr_thresh
   // Every CTU row is started once per picture and starts at most one fresh page, so a
   // picture of full-range blocks needs at most a row's pages, rounded up, per CTU row.
   assign row_groups = row_words_i - 1'b1;
-  assign row_bits = bd10_i ? RowBitsW'(row_groups) * GroupBits10 : RowBitsW'(row_groups) * GroupBits8;
+  assign row_bits = bd10_i ? RowBitsW'(row_groups) * GroupBits10 :
+      RowBitsW'(row_groups) * GroupBits8;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,11 +111,13 @@ module pdl_pwr_thresh
       picture_pages_q <= '0;
     end else begin
       row_pages_q <= RowPagesW'((row_bits + RowBitsW'(PageBits - 1)) >> 15);
-      picture_pages_q <= PicturePagesW'(row_pages_q * height_ctus_i) + PicturePagesW'(table_pages_i);
+      picture_pages_q <= PicturePagesW'(row_pages_q) * PicturePagesW'(height_ctus_i) +
+          PicturePagesW'(table_pages_i);
     end
   end
 
-  assign picture_banks = (ChainW + 1)'((picture_pages_q + PicturePagesW'(BankPages - 1)) >> BankShift);
+  assign picture_banks =
+      (ChainW + 1)'((picture_pages_q + PicturePagesW'(BankPages - 1)) >> BankShift);
   assign chain_over = (picture_pages_q > ChainPages);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -36,11 +36,44 @@ depth, min and max trees, range width and deltas, one delta layout per R, and
 placement of M and the deltas. Commit beats pass through it in order. Its
 ``hold_i`` input closes the write port while the configuration error is set.
 
+The stall chain runs from the packer's output queue and the power manager's
+take queue back through every packer stage and every compressor stage, about
+twelve gate levels. We end it at a one-beat skid register in front of stage A
+rather than at ``wr_ready_o``. The port's ready is then ``run_q``, the
+configuration error and the skid's valid bit, all flops. A beat accepted while
+stage A is stalled waits in the skid register, the port closes for the next
+clock, and stage A takes the skid beat ahead of the port. Beats arrive at
+stage A without a gap, so the rate stays one per clock.
+
+Every beat in the compressor, the skid register included, carries a live bit
+that is set once its slot has been ALLOCATED while the beat was there. A live
+beat whose slot is no longer ALLOCATED is discarded at the next clock edge.
+The compressor therefore reports no busy slots to the release sequencer. The
+sequencer looks at the packer's idle report no earlier than the clock after
+the slot left ALLOCATED, when the compressor no longer holds a live beat of
+the slot, and the beat that leaves stage E in the first clock is counted by
+the packer's own input.
+
 ``pdl_pack`` keeps every context's packing state in flops and runs one shared
 datapath. A sequencer expands each beat into the beat itself and the fillers
 that follow it, and decides page takes in that order. Page numbers come back
 from ``pdl_pwr`` through an in-order response queue, so several takes can be
 outstanding. Completed words leave through an output queue on two write lanes.
+
+The sequencer checks a row start against three sources:
+
+* the committed bit from ``pdl_regs``, read when the beat enters the
+  sequencer and set afterwards by any commit report for the same row while
+  the beat waits there, because the register read does not yet see a report
+  made in the clock of the read;
+* the open row of every context;
+* a record per context of the commits it has accepted and not yet reported,
+  two entries each. An entry is cleared by the matching report or when its
+  slot leaves ALLOCATED.
+
+A context cannot hold a third unreported commit. The first one waits in
+stage 4 for its writes to issue, a second one stalls stage 4 behind it, and a
+row has at least 24 steps, more than the three stages behind stage 4 can hold.
 
 Page takes
 ~~~~~~~~~~
@@ -52,6 +85,13 @@ later and without backpressure. It holds back an answer while the page's bank
 is not awake (late wake) or while a bank is needed and the pool is empty. A
 take of a slot that is no longer ALLOCATED is answered at once with
 ``cancel`` set, and the packer drops its beat.
+
+``pdl_pwr_thresh`` computes the chain bound of the geometry in two more
+register stages: the pages of a full-range row (a constant multiply by 3,264
+or 4,080 and a round-up to pages), then those times the CTU rows plus the
+table pages. A slot grows its chain only below the bound, so a bank is never
+taken ahead for a picture that cannot use it, and an assertion checks that no
+take ever needs a bank past the bound.
 
 Bank scheduler
 --------------

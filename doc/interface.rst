@@ -255,12 +255,12 @@ therefore come before its commit.
 Rate
 ~~~~
 
-The write port takes one beat per clock. It is slowed only where the banks
-cannot take the words that the beats produce, because each bank takes one
-word per clock. The data words of a picture go to its current bank, and its
-address and trailer words go to the first bank of its chain, so while a
-picture is written into its first bank that bank takes both. Pictures written
-at the same time are in separate banks.
+The units behind the write port keep up with one beat per clock except where
+the banks cannot take the words that the beats produce, because each bank
+takes one word per clock. The data words of a picture go to its current
+bank, and its address and trailer words go to the first bank of its chain,
+so while a picture is written into its first bank that bank takes both.
+Pictures written at the same time are in separate banks.
 
 The rate that the banks allow for a run of N beats is N / max(N, W), where W
 is the largest number of words that the run writes into one bank (data words,

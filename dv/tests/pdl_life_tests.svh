@@ -1609,6 +1609,9 @@
       // Over 8 banks: the port holds a beat until the geometry is corrected
       irq_allowed[IrqCfgErr] = 1;
       host.configure(beyond);
+
+      // CFG_ERR comes from a pipeline whose latency the registers do not state
+      env.wait_cycles(16);
       host.apb.read(RegGeometry, value);
       if (!value[24] || !value[25])
         pdl_log::error($sformatf("GEOMETRY 0x%08h for a chain bound of %0d banks", value,
@@ -1627,6 +1630,7 @@
         pdl_log::error($sformatf("the write port took a beat under a configuration error (held %0d clocks)",
                                  wr.stall_cycles));
       host.configure(full);
+      env.wait_cycles(16);
       host.check_geometry(full);
       host.apb.read(RegGeometry, value);
       if (value[25]) pdl_log::error($sformatf("GEOMETRY 0x%08h keeps GEOM_ERR", value));
@@ -1645,9 +1649,11 @@
       wr.run();
       check_all();
       release_all();
+      irq_allowed[IrqReleased] = 1;
 
       // One bank at most, with a threshold that would take the next one at the first take
       host.configure(single);
+      env.wait_cycles(16);
       host.check_geometry(single);
       model.set_geometry(single.ctu, single.width, single.height, single.bd10);
       data_pages = bank_pages(Cfg) - single.table_pages;

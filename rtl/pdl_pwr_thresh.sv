@@ -52,6 +52,8 @@ module pdl_pwr_thresh
   logic [              9:0] row_groups;
   logic [     RowBitsW-1:0] row_bits;
   logic [    RowPagesW-1:0] row_pages_q;
+  logic [         RowW-1:0] rows_q;
+  logic [              7:0] table_pages_q;
   logic [PicturePagesW-1:0] picture_pages_q;
   logic [         ChainW:0] picture_banks;  // valid when not over the chain
   logic                     chain_over;
@@ -101,6 +103,8 @@ module pdl_pwr_thresh
   // CHAIN BOUND
   // Every CTU row is started once per picture and starts at most one fresh page, so a
   // picture of full-range blocks needs at most a row's pages, rounded up, per CTU row.
+  // The row count and table pages move with the row pages, so that a geometry change
+  // never mixes two geometries and raises a false configuration error.
   assign row_groups = row_words_i - 1'b1;
   assign row_bits = bd10_i ? RowBitsW'(row_groups) * GroupBits10 :
       RowBitsW'(row_groups) * GroupBits8;
@@ -108,11 +112,15 @@ module pdl_pwr_thresh
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_pages_q     <= '0;
+      rows_q          <= '0;
+      table_pages_q   <= '0;
       picture_pages_q <= '0;
     end else begin
       row_pages_q <= RowPagesW'((row_bits + RowBitsW'(PageBits - 1)) >> 15);
-      picture_pages_q <= PicturePagesW'(row_pages_q) * PicturePagesW'(height_ctus_i) +
-          PicturePagesW'(table_pages_i);
+      rows_q <= height_ctus_i;
+      table_pages_q <= table_pages_i;
+      picture_pages_q <= PicturePagesW'(row_pages_q) * PicturePagesW'(rows_q) +
+          PicturePagesW'(table_pages_q);
     end
   end
 

@@ -10,6 +10,8 @@ module pdl_bsch
     parameter int unsigned StageDepth = 4,  // accepted writes ahead of the pool
     parameter int unsigned PoolDepth = 16,  // writes waiting for their banks
     parameter int unsigned AgeLimit = 64,  // clocks from acceptance
+    parameter int unsigned DrainMark = 6,  // bank writes first from here
+    parameter int unsigned LowMark = 2,  // back to reads first at or below
     localparam int unsigned NumRdLanes = 2 * Cfg.NumLookupBanks,
     localparam int unsigned LaneCountW = $clog2(NumRdLanes + 1),
     localparam int unsigned BankCountW = $clog2(Cfg.NumBanks + 1)
@@ -45,9 +47,7 @@ module pdl_bsch
 );
 
   // SCHEDULING CONSTANTS
-  localparam int unsigned DrainMark = 6;  // bank writes first from here
-  localparam int unsigned LowMark = 2;  // back to reads first at or below
-  localparam int unsigned GroupBanks = 8;  // banks per first return mux
+  localparam int unsigned GroupBanks = (Cfg.NumBanks < 8) ? Cfg.NumBanks : 8;  // first return mux
 
   localparam int unsigned NumLanes = Cfg.NumLookupBanks;
   localparam int unsigned LaneW = $clog2(NumRdLanes);

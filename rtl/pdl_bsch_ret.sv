@@ -28,6 +28,7 @@ module pdl_bsch_ret
   localparam int unsigned GroupW = $clog2(GroupBanks);
   localparam int unsigned NumGroups = (Cfg.NumBanks + GroupBanks - 1) / GroupBanks;
   localparam int unsigned GroupSelW = (NumGroups > 1) ? $clog2(NumGroups) : 1;
+  localparam int unsigned SelW = GroupSelW + GroupW;  // bank index wide enough to shift
 
   typedef struct packed {
     logic [BankIdxW-1:0] bank;
@@ -109,7 +110,7 @@ module pdl_bsch_ret
     for (int l = 0; l < NumRdLanes; l++) begin
       if (valid3_q[l]) begin
         rsp_q[l].tag  <= info3_q[l].tag;
-        rsp_q[l].data <= group_q[GroupSelW'(info3_q[l].bank>>GroupW)][l];
+        rsp_q[l].data <= group_q[GroupSelW'(SelW'(info3_q[l].bank)>>GroupW)][l];
       end
     end
   end

@@ -46,7 +46,7 @@ module pdl_bsch
     output logic [BankCountW-1:0] cnt_word_writes_o
 );
 
-  // SCHEDULING CONSTANTS
+  // SIZES AND WIDTHS
   localparam int unsigned GroupBanks = (Cfg.NumBanks < 8) ? Cfg.NumBanks : 8;  // first return mux
 
   localparam int unsigned NumLanes = Cfg.NumLookupBanks;

@@ -471,7 +471,7 @@ The bounds below use these constants, which are the same in both builds.
      - words in the scheduler's write pool, shared by all banks
    * - AgeLimit
      - 64
-     - clocks after which a write in the pool goes ahead of reads
+     - clocks from its acceptance by the scheduler after which a write goes ahead of reads
 
 The bounds hold while every bank that holds or receives a write is on (power
 request and acknowledge high), no page take waits for a bank, and the
@@ -481,15 +481,17 @@ clocks from the clock edge that accepts the beat on the write port.
 
 * Every word written for a beat reaches ``bank_req_o`` within T_write =
   40 + 3 * PipeBeats + PackOutDepth + StageDepth + PoolDepth + AgeLimit
-  clocks (162 in both builds). A write whose bank was off while it waited
-  leaves within StageDepth + PoolDepth + 2 clocks of the clock its bank turns
-  on, once it has waited AgeLimit clocks.
+  clocks (162 in both builds).
+* A write held while its bank was off, for any time, leaves within
+  StageDepth + PoolDepth + 2 clocks of the clock its bank turns on, once it
+  has waited AgeLimit clocks, provided every other bank that holds a write is
+  on.
 * A commit beat is reported, that is its row's committed bit is set, within
   T_commit = 40 + 3 * PipeBeats + PackOutDepth + StageDepth + PoolDepth +
   NumCtx clocks (102 small, 106 large). This holds when the context's
   previous commit has been reported and the context sends no further beat
   before the report, whatever the other contexts write and read, including
-  reads that keep another bank busy and fill its share of the write pool.
+  reads that keep another bank busy while its writes fill the write pool.
 
 Writes to an address are never reordered with reads of it, because a row's
 blocks are read only after its commit has been reported.

@@ -86,12 +86,14 @@ is not awake (late wake) or while a bank is needed and the pool is empty. A
 take of a slot that is no longer ALLOCATED is answered at once with
 ``cancel`` set, and the packer drops its beat.
 
-``pdl_pwr_thresh`` computes the chain bound of the geometry in two more
-register stages: the pages of a full-range row (a constant multiply by 3,264
-or 4,080 and a round-up to pages), then those times the CTU rows plus the
-table pages. A slot grows its chain only below the bound, so a bank is never
-taken ahead for a picture that cannot use it, and an assertion checks that no
-take ever needs a bank past the bound.
+``pdl_pwr_thresh`` computes the chain bound of the geometry in three register
+stages: the pages of a full-range row (a constant multiply by 3,264 or 4,080
+and a round-up to pages), then those times the CTU rows plus the table pages,
+then the bank count and the configuration error. The row count and table
+pages are registered alongside the row pages, so a geometry change never
+combines two geometries. A slot grows its chain only below the bound, so a
+bank is never taken ahead for a picture that cannot use it, and an assertion
+checks that no take ever needs a bank past the bound.
 
 Bank scheduler
 --------------

@@ -221,9 +221,10 @@ Flow control
 The port takes one beat per clock while the units behind it keep up.
 ``wr_ready_o`` comes from flops and does not depend on ``wr_valid_i``. A beat
 accepted in a clock where the compressor cannot move it on waits in a one-beat
-skid register, and ``wr_ready_o`` is then low until that beat has moved on, so
-the port is closed for at least one clock after every stall. The beat waiting
-there is passed on first, so the compressor loses no clock. ``wr_ready_o`` is
+skid register, and ``wr_ready_o`` is then low until that beat has moved on.
+The port therefore stays closed for one clock after a stall that caught a
+beat. The beat waiting there is passed on first, so the compressor loses no
+clock. ``wr_ready_o`` is
 also low while the configuration error is set.
 
 Order of blocks

@@ -104,7 +104,7 @@ All ports are synchronous to ``clk_i``. N is NumPorts and B is NumBanks.
    * - ``wr_ready_o``
      - out
      - 1
-     - write beat accepted when valid and ready are both high
+     - write beat accepted when valid and ready are both high, driven from flops
    * - ``wr_beat_i``
      - in
      - ``pdl_wr_beat_t``
@@ -215,6 +215,18 @@ Beat format
 Sample bits at or above the configured bit depth are ignored. Only 4:2:0 is
 supported, so a chroma plane has half the luma width and height.
 
+Flow control
+~~~~~~~~~~~~
+
+The port takes one beat per clock while the units behind it keep up.
+``wr_ready_o`` comes from flops and does not depend on ``wr_valid_i``. A beat
+accepted in a clock where the compressor cannot move it on waits in a one-beat
+skid register, and ``wr_ready_o`` is then low until that beat has moved on.
+The port therefore stays closed for one clock after a stall that caught a
+beat. The beat waiting there is passed on first, so the compressor loses no
+clock. ``wr_ready_o`` is
+also low while the configuration error is set.
+
 Order of blocks
 ~~~~~~~~~~~~~~~
 
@@ -225,13 +237,14 @@ then its 4 Cb blocks in z-order, then its 4 Cr blocks. These 24 blocks form
 one address group. The CTUs of a row are taken from left to right.
 
 A CTU row is written by one context and closed by a commit beat. A context
-with no open row accepts, as a row start, the first block of any uncommitted
-CTU row of any ALLOCATED slot. The first block of CTU row r is the luma block
-at x = 0, y = r * CTU / 4. Every later beat of the context must be the next
-position in the order that lies inside the picture, and the row is closed by a
-commit beat whose ``y`` is that row, once every block of the row inside the
-picture has been written. Several contexts write their rows in parallel and
-their beats can be interleaved in any way.
+with no open row accepts, as a row start, the first block of any CTU row of an
+ALLOCATED slot that is neither committed nor open in another context. The
+first block of CTU row r is the luma block at x = 0, y = r * CTU / 4. Every
+later beat of the context must be the next position in the order that lies
+inside the picture, and the row is closed by a commit beat whose ``y`` is that
+row, once every block of the row inside the picture has been written. Several
+contexts write their rows in parallel and their beats can be interleaved in
+any way.
 
 Positions of the CTU grid outside the picture are never written. The block
 inserts a filler block (M = 0, R = 0, so BD bits of zero) for each of them.
@@ -240,15 +253,58 @@ after it, before any later beat of any context is processed, and take pages by
 the same rule as real blocks. The fillers after the last real block of a row
 therefore come before its commit.
 
+Rate
+~~~~
+
+The units behind the write port keep up with one beat per clock except where
+the banks cannot take the words that the beats produce, because each bank
+takes one word per clock. The data words of a picture go to its current
+bank, and its address and trailer words go to the first bank of its chain,
+so while a picture is written into its first bank that bank takes both.
+Pictures written at the same time are in separate banks.
+
+The rate that the banks allow for a run of N beats is N / max(N, W), where W
+is the largest number of words that the run writes into one bank (data words,
+row padding, address words and trailers). For full-range blocks it is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Depth
+     - Block size
+     - First bank (data and table words)
+     - Later banks (data words)
+   * - 8 bit
+     - 136 bits
+     - 0.906 beats per clock
+     - 0.941 beats per clock
+   * - 10 bit
+     - 170 bits
+     - 0.730 beats per clock
+     - 0.753 beats per clock
+
+In the first bank every group of 24 blocks also brings one address word, so
+the rate is 24 / (24 * 136 / 128 + 1) at 8 bits and 24 / (24 * 170 / 128 + 1)
+at 10 bits. In a later bank it is 128 / 136 and 128 / 170. The padding and the
+trailer of a CTU row add at most two words per row, which these figures leave
+out.
+
+With no read traffic, every bank awake in time, no pool stall and the
+configuration error clear, N beats offered back to back are accepted within
+max(N, W) + 2 D clocks (D = 16). The margin covers the clocks before the
+first words of the run reach their bank.
+
 Write errors
 ~~~~~~~~~~~~
 
 A beat that breaks the rules is dropped and flagged. The context keeps its
 state and waits for the position it expected. The error record (ERR_INFO and
 ERR_POS) holds the dropped beat's own slot, context, plane, x and y fields,
-also for a commit. A row counts as committed for the row-start check once its
-commit has been reported, that is once its committed bit is set. Writing one
-row from two contexts is not allowed and is not detected.
+also for a commit. For the row-start check a row is committed from the clock
+its commit beat is accepted, whether or not the commit has been reported yet,
+and a row that another context has open is refused as well. A CTU row is
+therefore started at most once between the ALLOC and the RELEASE of its slot,
+which the chain bound below relies on.
 
 .. list-table::
    :header-rows: 1
@@ -257,7 +313,7 @@ row from two contexts is not allowed and is not detected.
      - Flag
    * - Beat or commit for a slot that is not ALLOCATED when it reaches the packer, including beats accepted before a release of their slot
      - write slot error
-   * - Block at another position than the context's next one, row start for a committed row, block other than a row start for a context with no open row
+   * - Block at another position than the context's next one, row start for a row that is committed or open in another context, block other than a row start for a context with no open row
      - write order error
    * - Commit before the row is complete, or with another row than the open one, or for a context with no open row
      - write order error
@@ -438,6 +494,64 @@ bank returns the word on ``bank_rdata_i[b]`` exactly two clocks later. The
 small build uses address bits [14:0] and keeps the rest zero. The block
 accesses a bank only while its power request and acknowledge are both high.
 
+Write issue and commit bounds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Word writes wait in the bank scheduler until their bank can take them. Reads
+of a bank go ahead of its writes, except for writes that are urgent: writes
+older than the age limit, writes of a context with a commit waiting, and the
+writes of a bank or of a scheduler that has reached its drain mark. Urgent
+writes leave oldest first, one per clock over all banks. Writes to different
+addresses can reach one bank in any order. A full queue of one bank never
+holds back writes to other banks.
+
+The bounds below use these constants, which are the same in both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - PipeBeats
+     - 10
+     - beats the write path holds between the write port and the packer output queue
+   * - PackOutDepth
+     - 8
+     - words in the packer output queue
+   * - StageDepth
+     - 4
+     - words in the scheduler's write staging
+   * - PoolDepth
+     - 16
+     - words in the scheduler's write pool, shared by all banks
+   * - AgeLimit
+     - 64
+     - clocks from its acceptance by the scheduler after which a write goes ahead of reads
+
+The bounds hold while every bank that holds or receives a write is on (power
+request and acknowledge high), no page take waits for a bank, and the
+configuration error is clear. Each filler block that the packer inserts after
+a beat accepted before the one measured adds one clock. Times are counted in
+clocks from the clock edge that accepts the beat on the write port.
+
+* Every word written for a beat reaches ``bank_req_o`` within T_write =
+  40 + 3 * PipeBeats + PackOutDepth + StageDepth + PoolDepth + AgeLimit
+  clocks (162 in both builds).
+* A write held while its bank was off, for any time, leaves within
+  StageDepth + PoolDepth + 2 clocks of the clock its bank turns on, once it
+  has waited AgeLimit clocks, provided every other bank that holds a write is
+  on.
+* A commit beat is reported, that is its row's committed bit is set, within
+  T_commit = 40 + 3 * PipeBeats + PackOutDepth + StageDepth + PoolDepth +
+  NumCtx clocks (102 small, 106 large). This holds when the context's
+  previous commit has been reported and the context sends no further beat
+  before the report, whatever the other contexts write and read, including
+  reads that keep another bank busy while its writes fill the write pool.
+
+Writes to an address are never reordered with reads of it, because a row's
+blocks are read only after its commit has been reported.
+
 Power handshake
 ~~~~~~~~~~~~~~~
 
@@ -465,8 +579,9 @@ so it is awake when the current bank fills. The threshold in pages is
    ceil((WAKE_LATENCY * FILL_RATE + D * 128) / 32,768) + NumCtx + 1
 
 with D = 16. It is shown in WAKE_THRESHOLD. When the threshold is not smaller
-than the data pages of a picture's first bank (bank pages minus T), or the
-sequence geometry is beyond the build, the configuration error is flagged and
+than the data pages of a picture's first bank (bank pages minus T), when the
+sequence geometry is beyond the build, or when its chain bound (below) is over
+8 banks, the configuration error is flagged and
 ``wr_ready_o`` is held low until the configuration is corrected. No beat is
 lost.
 
@@ -476,6 +591,100 @@ writer and flags pool empty. Writing resumes by itself when the bank wakes or
 a bank is freed. A bank taken ahead for a picture that completes without
 using it is powered down, once its acknowledge has risen, and returned to the
 pool.
+
+Chain bound
+~~~~~~~~~~~
+
+The banks a picture can need follow from the geometry registers (SEQ_CFG.CTU,
+SEQ_CFG.BD10, PIC_SIZE.WIDTH and PIC_SIZE.HEIGHT). With W, G, H and T as in
+the address table and BD the sample depth, the picture needs at most
+
+   P = T + H * ceil(W * G * 408 * BD / 32,768) pages
+
+and at most ceil(P / bank pages) banks, its chain bound. A group of 24
+full-range blocks is 408 * BD bits, and a row holds W * G groups. The bound
+holds for every picture for these reasons:
+
+* A filler is BD bits, less than any real block.
+* A row is started once, and a context takes a fresh page (no open page, or
+  an open page of another slot) only at a row start. Every other take follows
+  a page that the context filled to its last bit, because blocks are split
+  across pages.
+* The pages a context takes between two fresh takes hold consecutive rows
+  with nothing between them but the padding of each commit to a word, so
+  they are at most the sum of ceil(row bits / 32,768) over those rows.
+
+Summed over the picture, this covers the partial page at the end of every
+row, every page abandoned when a context moves to another picture or is
+cleared, and the padding. The block takes no further bank for a slot, ahead
+of time or at a page take, once its chain holds the chain bound. When P is
+more than 8 times the bank pages, the configuration error is flagged.
+
+The bound is largest for the largest picture, so every geometry within a
+build's maximum is covered by the table below. On both builds a chain bound
+over 8 banks is therefore reached only by a geometry beyond the build, which
+also sets GEOM_ERR (for example 1920x2176 at CTU 16 on the small build, with
+P = 1,697). The 28 banks of the small build hold four pictures at the bound.
+
+.. list-table:: Chain bound at the largest picture
+   :header-rows: 1
+
+   * - Build and depth
+     - CTU
+     - W * G, H
+     - Pages per row
+     - T
+     - P
+     - Banks
+   * - small, 8 bit
+     - 16
+     - 120, 68
+     - 12
+     - 33
+     - 849
+     - 7
+   * - small, 8 bit
+     - 32
+     - 240, 34
+     - 24
+     - 33
+     - 849
+     - 7
+   * - small, 8 bit
+     - 64
+     - 480, 17
+     - 48
+     - 32
+     - 848
+     - 7
+   * - large, 10 bit
+     - 16
+     - 240, 136
+     - 30
+     - 129
+     - 4,209
+     - 5
+   * - large, 10 bit
+     - 32
+     - 480, 68
+     - 60
+     - 128
+     - 4,208
+     - 5
+   * - large, 10 bit
+     - 64
+     - 960, 34
+     - 120
+     - 128
+     - 4,208
+     - 5
+   * - large, 8 bit
+     - 16, 32, 64
+     - as above
+     - 24, 48, 96
+     - 129, 128, 128
+     - 3,393, 3,392, 3,392
+     - 4
 
 Registers
 ---------
@@ -527,7 +736,7 @@ Errors and conditions
    * - Beat out of order, beat for a committed row, early commit
      - dropped
      - IRQ_STATUS.WR_ORDER_ERR, ERR_INFO
-   * - Threshold too large, or geometry beyond the build
+   * - Threshold too large, geometry beyond the build, or chain bound over 8 banks
      - write port held, nothing dropped
      - IRQ_STATUS.CFG_ERR, GEOMETRY.CFG_ERR
    * - No free bank when one is needed
@@ -565,7 +774,9 @@ Where requests meet
    * - A beat and a commit of another context for the same picture
      - Order is free. Each context's layout depends only on the order the beats were accepted.
    * - A row start for a row whose commit beat has been accepted but not yet reported
-     - Either outcome is allowed: the beat is accepted or dropped as a write order error. Software must not start a committed row.
+     - The beat is dropped as a write order error, as for a row whose commit has been reported.
+   * - Row starts of two contexts for the same row
+     - The first one accepted opens the row. The other is dropped as a write order error while the row is open or committed.
    * - Page takes of two contexts in the same picture
      - Served in beat order. Fillers of a block are served before any later beat.
    * - ALLOC and a beat for that slot within a few clocks of each other

@@ -36,11 +36,44 @@ depth, min and max trees, range width and deltas, one delta layout per R, and
 placement of M and the deltas. Commit beats pass through it in order. Its
 ``hold_i`` input closes the write port while the configuration error is set.
 
+The stall chain runs from the packer's output queue and the power manager's
+take queue back through every packer stage and every compressor stage, about
+twelve gate levels. We end it at a one-beat skid register in front of stage A
+rather than at ``wr_ready_o``. The port's ready is then ``run_q``, the
+configuration error and the skid's valid bit, all flops. A beat accepted while
+stage A is stalled waits in the skid register, the port closes for the next
+clock, and stage A takes the skid beat ahead of the port. Beats arrive at
+stage A without a gap, so the rate stays one per clock.
+
+Every beat in the compressor, the skid register included, carries a live bit
+that is set once its slot has been ALLOCATED while the beat was there. A live
+beat whose slot is no longer ALLOCATED is discarded at the next clock edge.
+The compressor therefore reports no busy slots to the release sequencer. The
+sequencer looks at the packer's idle report no earlier than the clock after
+the slot left ALLOCATED, when the compressor no longer holds a live beat of
+the slot, and the beat that leaves stage E in the first clock is counted by
+the packer's own input.
+
 ``pdl_pack`` keeps every context's packing state in flops and runs one shared
 datapath. A sequencer expands each beat into the beat itself and the fillers
 that follow it, and decides page takes in that order. Page numbers come back
 from ``pdl_pwr`` through an in-order response queue, so several takes can be
 outstanding. Completed words leave through an output queue on two write lanes.
+
+The sequencer checks a row start against three sources:
+
+* the committed bit from ``pdl_regs``, read when the beat enters the
+  sequencer and set afterwards by any commit report for the same row while
+  the beat waits there, because the register read does not yet see a report
+  made in the clock of the read;
+* the open row of every context;
+* a record per context of the commits it has accepted and not yet reported,
+  two entries each. An entry is cleared by the matching report or when its
+  slot leaves ALLOCATED.
+
+A context cannot hold a third unreported commit. The first one waits in
+stage 4 for its writes to issue, a second one stalls stage 4 behind it, and a
+row has at least 24 steps, more than the three stages behind stage 4 can hold.
 
 Page takes
 ~~~~~~~~~~
@@ -53,6 +86,15 @@ is not awake (late wake) or while a bank is needed and the pool is empty. A
 take of a slot that is no longer ALLOCATED is answered at once with
 ``cancel`` set, and the packer drops its beat.
 
+``pdl_pwr_thresh`` computes the chain bound of the geometry in three register
+stages: the pages of a full-range row (a constant multiply by 3,264 or 4,080
+and a round-up to pages), then those times the CTU rows plus the table pages,
+then the bank count and the configuration error. The row count and table
+pages are registered alongside the row pages, so a geometry change never
+combines two geometries. A slot grows its chain only below the bound, so a
+bank is never taken ahead for a picture that cannot use it, and an assertion
+checks that no take ever needs a bank past the bound.
+
 Bank scheduler
 --------------
 
@@ -63,12 +105,76 @@ of ``pdl_loc`` and lanes L to 2L - 1 carry data reads whose words go to the
 lane, which takes at most one word per clock. Words of one lane can come back
 in any order across banks and carry the request's tag.
 
-Each bank issues at most one access per clock. Reads go first, oldest first,
-until the bank's write queue reaches the drain watermark, and then writes go
-first until it falls to the low mark. A write older than the age limit, or one
-of a context with a commit waiting, goes ahead of reads. ``ctx_wr_pending_o``
-tells the packer when a context has no write left to issue, which is when its
-commit may be reported.
+Each bank issues at most one access per clock, and every read return lane
+takes at most one bank per clock.
+
+Writes
+~~~~~~
+
+Accepted words enter a staging queue of StageDepth (4) words in flops, and one
+per clock moves on into the write pool whatever its bank, so the staging queue
+waits only for a free pool entry. ``wr_ready_o`` is high while the staging
+queue has room for two words, which is a function of its registered count.
+
+The pool holds PoolDepth (16) words for all banks. Their data sits in one
+``pdl_ram_1r1w``, with one write a clock from the staging queue and one read a
+clock for the write being issued. Bank, address, context and age of each entry
+are in flops, with an age matrix that records which entries arrived earlier.
+Ages count from acceptance and saturate at AgeLimit (64), so a write that has
+waited behind reads or a late wake stays old.
+
+A pool entry is urgent when it is old, when its context has
+``commit_pending_i`` set (in that same clock), when its bank holds DrainMark (6)
+or more entries (until it falls to LowMark, 2), or when the pool holds 14 or
+more entries. Each clock one entry is issued: the oldest urgent entry of a bank
+that is on, and when there is none, the oldest entry of a bank that is on and
+takes no read in that clock. The data is read from the RAM in the issue clock
+and is on the bank port in the next clock, together with the bank's access
+register.
+
+Writes of one bank can leave in any order. This is safe because the packer
+writes every word address once between a picture's allocation and its
+release, and a bank is drained before it is released.
+
+Reads
+~~~~~
+
+Each bank has a read queue of RdQueueDepth (8) entries fed from the read lanes
+one request a clock. The head of a bank's queue asks for its return lane. A bank
+without urgent writes asks at normal priority. A bank with urgent writes asks
+at low priority, after the pool has chosen its write, and only for a lane that
+no bank asks for at normal priority. So a bank whose read loses its lane can
+still issue a write in that clock, and a bank whose urgent write loses the pool
+choice can still read. Read data comes back two clocks after the access and is
+carried to its lane through two multiplexer stages.
+
+``ctx_wr_pending_o`` tells the packer when a context has no write left to
+issue, which is when its commit may be reported. A write counts until the
+clock it is on its bank port.
+
+Bounds
+~~~~~~
+
+An entry becomes urgent at most AgeLimit clocks after its acceptance, and an
+urgent entry of a bank that is on waits only for older urgent entries, which
+are fewer than PoolDepth. The staging queue moves one word a clock whenever
+the pool is not full, and a pool at its drain mark issues one word a clock. A
+word in the scheduler is therefore on its bank port within
+StageDepth + AgeLimit + PoolDepth + 2 clocks while its bank is on. A
+context's words are urgent from the clock its commit waits, so its commit
+waits only for the words ahead of its own in the write path. The interface
+specification gives the resulting bounds at the write port.
+
+Known limits
+~~~~~~~~~~~~
+
+* A read has no age. While a bank's writes stay urgent its reads wait, so
+  reads are bounded only when the writes to their bank stop.
+* A bank whose head read loses its return lane does not issue a later read of
+  its queue that is for another lane.
+* The wake threshold counts D = 16 words of run-ahead, which is the packer
+  output queue and eight words in the scheduler. The scheduler can hold up to
+  StageDepth + PoolDepth (20) words for one bank.
 
 Release handshakes
 ------------------

@@ -46,7 +46,6 @@ module pdl_pack
     output logic     err_valid_o,
     output pdl_err_t err_o,
 
-    input  logic [NumSlots-1:0] upstream_busy_i,  // beats of the slot still inside pdl_cmp
     output logic [NumSlots-1:0] slot_idle_o
 );
 
@@ -113,6 +112,9 @@ module pdl_pack
       .row_query_slot_o     (row_query_slot_o),
       .row_query_row_o      (row_query_row_o),
       .row_query_committed_i(row_query_committed_i),
+      .report_valid_i       (commit_valid_o),
+      .report_slot_i        (commit_slot_o),
+      .report_row_i         (commit_row_o),
       .step_valid_o         (step_valid),
       .step_ready_i         (step_ready),
       .step_o               (step),
@@ -619,7 +621,7 @@ module pdl_pack
         busy[commit_slot_q[c]] = 1'b1;
       end
     end
-    slot_idle_o = ~busy & ~upstream_busy_i;
+    slot_idle_o = ~busy;
   end
 
   // ASSERTIONS

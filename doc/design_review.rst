@@ -80,17 +80,17 @@ row names the test or run that covers it.
      - All banks are owned and a beat of slot 4 waits for a bank. Software releases slot 4 to free banks, but the release waits for that beat, which waits for the release to return a bank. The single write port stays blocked.
      - high
      - A release discards the slot's accepted beats in the compressor and the packer and cancels a page take that waits for a bank, so the release never depends on the pool.
-     - top-level ``pwr_release_waiting`` (the stalled slot is released with every bank owned)
+     - top-level ``pwr_release_waiting`` on both builds (the stalled slot is released with every bank owned)
    * - DR14
      - A row start of slot 3 is in the compressor pipeline when slot 3 is released. Contexts are cleared first, then the beat arrives and opens a row in the released slot, so the context is left expecting a row nobody will finish.
      - high
      - Beats of a slot that is not ALLOCATED when they reach the packer are dropped, so no context opens a row in a releasing slot, and the slot is reported idle only after its last beat has left the packer.
-     - top-level ``pwr_release_rowstart`` (release from 3 clocks before to 14 clocks after a row start)
+     - top-level ``pwr_release_rowstart`` on both builds (release from 3 clocks before to 14 clocks after a row start)
    * - DR15
      - A short reset lowers every request while a bank's acknowledge is still high. Allocation right after reset hands out that bank, request and acknowledge are both high, and a write goes to a bank that is powering down.
      - high
      - After reset a bank joins the pool only once its acknowledge has been seen low. The bank models drop the acknowledge after a random delay.
-     - top-level ``pwr_reset_ack`` (acknowledges fall up to 3,000 clocks after reset)
+     - top-level ``pwr_reset_ack`` on both builds (acknowledges fall up to 3,000 clocks after reset)
    * - DR16
      - A read of slot A is accepted behind a read of slot B held at the watermark, and is not yet checked. A is released, reallocated and rewritten, and the read later returns the new picture. Counting the read as work for A instead can deadlock the release.
      - high
@@ -105,7 +105,7 @@ row names the test or run that covers it.
      - Whether fillers (and their page takes) go in right after the preceding block or when the context's next beat arrives is open, and another context's page take in between swaps the pages, so model and RTL can differ.
      - medium
      - Fillers and their page takes are inserted immediately after the context's preceding real block, before any later beat of any context.
-     - pdl_pack unit test ``filler_race``; top-level ``pwr_filler_take``
+     - pdl_pack unit test ``filler_race``; top-level ``pwr_filler_take`` on both builds
    * - DR19
      - A refill line now waits in a per-bank install buffer after its MSHR is freed. If its picture is released meanwhile, the invalidation walk can pass the set before the line is installed and leave a valid line of a freed slot, and a second lookup of the block can allocate another way for it.
      - medium

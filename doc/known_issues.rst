@@ -21,6 +21,9 @@ Missed figures
    * - Cache lookups per clock with all hits to random blocks (2 small, 4 large)
      - 1.981 small, 3.946 large (``make -C dv/unit/rc test``, test ``lookup_rate_hits.random``)
      - Each port retires in order from 32 reorder entries, so a run of requests to one lookup bank fills the buffers and leaves the other banks without work for a few clocks. With requests spread over the banks in turn, as motion-compensation windows are fetched, the rate is 2.000 and 4.000 (``lookup_rate_hits``).
+   * - Write port, one beat per clock
+     - 1.000 small and 0.908 large with noisy testsrc2, 0.906 small and 0.731 large with full-range blocks (``make test``, test ``wr_rate``)
+     - Each bank takes one word per clock and a picture writes into one bank at a time, so content of more than 128 bits per block (10-bit noise, full-range blocks) cannot go faster. These are the rates the banks allow for that content, and the test holds the port to them.
    * - Synthesis and timing of both builds at 333 MHz
      - small: WNS +368 ps at the slow corner, on RTL older than the current one; large: not finished (``make synth``)
      - The flow's flat ABC run of the large build (about 825,000 gates) did not finish in 95 minutes, and the area script ran out of memory. The small build must be run again on the current RTL.
@@ -34,10 +37,7 @@ Missed figures
 Failing tests
 -------------
 
-* ``life_meet_alloc`` (both builds) judges a beat taken in the clock of an
-  ALLOC by an earlier rule, under which the beat had to be dropped. The
-  specification now lets the beat be written or dropped, and the test does not
-  yet accept both outcomes.
+None of the listed tests fails.
 
 Mutants
 -------
@@ -85,14 +85,23 @@ Weaknesses
   input and output delay budget at the block's boundary.
 * pdl_regs: the committed-row query that pdl_pack reads is a combinational
   multiplexer over 2,176 bits in the large build. It has not been timed.
+* ``wr_commit_rowstart`` starts a row right after its own commit, so a context
+  holds at most one unreported commit. A row start for an older row while two
+  commits of the context are unreported is not reached at the top level.
+* ``wr_commit_bound`` holds the write port in only 32 of 23,116 clocks on the
+  small build (8,122 of 47,754 on the large), so the busy bank's writes fill
+  the scheduler's write pool only briefly.
+* ``wr_age_wake`` covers a late wake of a picture's first bank, not of a later
+  bank of its chain.
+* A chain bound over 8 banks is reached only by a geometry beyond the build,
+  which also sets GEOM_ERR, so ``wr_chain_bound`` cannot show that CFG_ERR
+  comes from the chain bound alone.
 * The message model of the cache does not change the cache enable bit, and
   the cycle model has no invalidation walk, release or enable change. The
   formal harness of pdl_rc is not part of ``make lint``.
 * The testbench's wake-stall monitor counts a stall when a bank acknowledges
   while the write port has been held for 16 clocks or more.
   CNT_LATE_WAKES and IRQ_STATUS.LATE_WAKE are the exact checks.
-* The release, reset and filler-race tests of DR13, DR14, DR15 and DR18 run on
-  the small build only.
 * At full size the target-2 trace covers a band of four CTU rows, and the
   reference pictures are written only down to the last row that the band's
   windows reach. Which requests were hits is inferred from the traffic, since

@@ -46,9 +46,11 @@ any of them ran it at least once in any test.
 - A *branch* is a point of any kind but ``block``, of either type. It is
   covered when it was hit.
 
-Continuous assignments carry no points, and neither do assertions, so both
-stay out of both figures. The goal is at least 90% of lines and at least 90%
-of branches.
+Continuous assignments carry no line points, but a conditional operator in
+one gives its two branch points like any other. Assertions carry no points.
+The goal is at least 90% of lines and at least 90% of branches. A file with
+no points (pdl_rfc.sv, for example, which only connects units) does not
+appear in the report.
 
 Runs
 ----

@@ -62,7 +62,7 @@ mutate() {
   return 1
 }
 
-[ -f "$table" ] || printf 'id\tunit\tkind\tfile\told\tnew\ttest\n' >"$table"
+[ -f "$table" ] || printf 'id\tunit\tkind\tfile\told\tnew\ttest\toccurrence\n' >"$table"
 next_id=$(($(wc -l <"$table")))
 
 pick() {
@@ -71,11 +71,17 @@ pick() {
     [ "$got" -lt "$want" ] || break
     if [ "$kind" = control ] && ! is_control "$text"; then continue; fi
     if [ "$kind" = data ] && is_control "$text"; then continue; fi
-    grep -qF -- "$text" "$table" && continue
+    old=$(sed 's/^[[:space:]]*//' <<<"$text")
+    grep -qF -- "$old" "$table" && continue
     [ "$(grep -cF -- "$text" "$file")" -eq 1 ] || continue
     new=$(mutate "$text") || continue
-    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$kind" "$file" \
-      "$(sed 's/^[[:space:]]*//' <<<"$text")" "$(sed 's/^[[:space:]]*//' <<<"$new")" "-" >>"$table"
+
+    # The table keeps the line without its indent, which other lines may
+    # contain, so the row also names which of those lines was drawn
+    total=$(grep -cF -- "$old" "$file")
+    nth=$(grep -nF -- "$old" "$file" | cut -d: -f1 | grep -nx "$lineno" | cut -d: -f1)
+    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$kind" "$file" \
+      "$old" "$(sed 's/^[[:space:]]*//' <<<"$new")" "-" "$nth/$total" >>"$table"
     next_id=$((next_id + 1))
     got=$((got + 1))
   done < <(candidates | shuf --random-source=<(rng "$seed-$kind"))

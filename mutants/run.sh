@@ -7,105 +7,221 @@ cd "$(dirname "$0")/.."
 root=$PWD
 work=$root/build/mutants
 jobs=${JOBS:-2}
+run_limit=${MUTANT_TIMEOUT:-3600} # wall-clock seconds per test run; running out is no kill
 units=("$@")
 [ ${#units[@]} -gt 0 ] || mapfile -t units < <(grep -v '^#' mutants/ci_units)
 
+start=$(date +%s)
+rm -rf "$work"
 mkdir -p "$work"
 
-# The top-level mutants reuse the test content made by make test
+# ROW SELECTION
+selected=$work/rows.tsv
+tail -n +2 mutants/table.tsv | while IFS=$'\t' read -r id unit kind file old new test occurrence; do
+  for u in "${units[@]}"; do
+    [ "$u" = "$unit" ] && printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' \
+      "$id" "$unit" "$kind" "$file" "$old" "$new" "$test" "$occurrence"
+  done
+done >"$selected"
+if [ ! -s "$selected" ]; then
+  echo "no rows for units: ${units[*]}" >&2
+  exit 1
+fi
+
+# Top-level test content is made once, outside the copies
 for build in small large; do
-  if grep -q $'\ttop '"$build" mutants/table.tsv && [ ! -d "$root/build/vtop/content/$build" ]; then
-    echo "no test content in build/vtop/content/$build: run make test first" >&2
+  if cut -f7 "$selected" | grep -q "^top $build " &&
+    ! make -s -f dv/tb.mk "$root/build/vtop/content/$build/mandelbrot_10.yuv" >/dev/null; then
+    echo "cannot make the $build test content" >&2
     exit 1
   fi
 done
 
-# Build and run commands per testbench: build, then one test; the test passes
-# only if its pass line is printed.
+# BENCHES
 bench_build() {
-  case $1 in
-    pack) echo "make -s -C dv/unit/pack $root_copy/build/vpack/$2/Vpdl_pack_tb" ;;
-    loc) echo "make -s -C dv/unit/loc $root_copy/build/locdcmp/$2/Vtb_pdl_loc" ;;
-    regs) echo "make -s -C dv/unit/regs $root_copy/build/regs/$2/Vtb_pdl_regs" ;;
-    rc) echo "make -s -C dv/unit/rc $root_copy/build/vrc/$2/Vtb_pdl_rc" ;;
-    top) echo "make -s -f dv/tb.mk $root_copy/build/vtop/$2/Vpdl_tb" ;;
+  local copy=$1 bench=$2 build=$3
+  case $bench in
+    pack) make -s -C "$copy/dv/unit/pack" "$copy/build/vpack/$build/Vpdl_pack_tb" ;;
+    loc) make -s -C "$copy/dv/unit/loc" "$copy/build/locdcmp/$build/Vtb_pdl_loc" ;;
+    regs) make -s -C "$copy/dv/unit/regs" "$copy/build/regs/$build/Vtb_pdl_regs" ;;
+    rc) make -s -C "$copy/dv/unit/rc" "$copy/build/vrc/$build/Vtb_pdl_rc" ;;
+    top) make -s -C "$copy" -f dv/tb.mk "$copy/build/vtop/$build/Vpdl_tb" ;;
+    *) echo "unknown bench $bench" && return 1 ;;
   esac
 }
 
-run_one() {
-  local id=$1 unit=$2 file=$3 old=$4 new=$5 test=$6
-  local bench build name seed args
-  read -r bench build name seed args <<<"$test"
-  root_copy=$work/$id
-  rm -rf "$root_copy"
-  mkdir -p "$root_copy"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$root_copy" -xf -
-
-  # Apply the fault to the one line that holds the old text
-  if [ "$(grep -cF -- "$old" "$root_copy/$file")" -ne 1 ]; then
-    echo "$id GONE (line not found once in $file)"
-    return 0
-  fi
-  OLD=$old NEW=$new perl -0pi -e 's/\Q$ENV{OLD}\E/$ENV{NEW}/' "$root_copy/$file"
-
-  if ! (cd "$root_copy" && eval "$(bench_build "$bench" "$build")") >"$root_copy/build.log" 2>&1; then
-    echo "$id NOBUILD (see $root_copy/build.log)"
-    return 0
-  fi
-
-  local log=$root_copy/run.log pass
+# Runs one test; prints PASS, FAIL (the test's checks, watchdog or an assertion
+# failed) or NOVERDICT (crash, time-out or no result line)
+bench_run() {
+  local copy=$1 bench=$2 build=$3 name=$4 seed=$5 args=$6 log=$7
+  local pass fail budget plus
+  local common=(+verilator+seed+"$seed" +verilator+rand+reset+2)
   case $bench in
     pack)
-      "$root_copy/build/vpack/$build/Vpdl_pack_tb" +test="$name" +seed="$seed" \
-        +verilator+seed+"$seed" +verilator+rand+reset+2 >"$log" 2>&1
-      pass='^TEST PASSED' ;;
+      timeout "$run_limit" "$copy/build/vpack/$build/Vpdl_pack_tb" +test="$name" +seed="$seed" \
+        "${common[@]}" >"$log" 2>&1
+      pass='^TEST PASSED'
+      fail='TEST FAILED|FAIL:|watchdog' ;;
     loc)
       # shellcheck disable=SC2086
-      "$root_copy/build/locdcmp/$build/Vtb_pdl_loc" +verilator+seed+"$seed" \
-        +verilator+rand+reset+2 +test="$name" $args >"$log" 2>&1
-      pass="^PASS tb_pdl_loc $name\$" ;;
+      timeout "$run_limit" "$copy/build/locdcmp/$build/Vtb_pdl_loc" "${common[@]}" \
+        +test="$name" $args >"$log" 2>&1
+      pass="^PASS tb_pdl_loc $name\$"
+      fail='^FAIL tb_pdl_loc|watchdog' ;;
     regs)
-      "$root_copy/build/regs/$build/Vtb_pdl_regs" +verilator+seed+"$seed" \
-        +verilator+rand+reset+2 >"$log" 2>&1
-      pass='^PASS tb_pdl_regs' ;;
+      timeout "$run_limit" "$copy/build/regs/$build/Vtb_pdl_regs" "${common[@]}" >"$log" 2>&1
+      pass='^PASS tb_pdl_regs'
+      fail='FAIL|watchdog' ;;
     rc)
-      local budget plus
       read -r budget plus <<<"$args"
       # shellcheck disable=SC2086
-      "$root_copy/build/vrc/$build/Vtb_pdl_rc" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+      timeout "$run_limit" "$copy/build/vrc/$build/Vtb_pdl_rc" "${common[@]}" \
         +test="$name" +budget="$budget" $plus >"$log" 2>&1
-      pass="^PASS tb_pdl_rc $name\$" ;;
+      pass="^PASS tb_pdl_rc $name\$"
+      fail='^FAIL tb_pdl_rc' ;;
     top)
-      "$root_copy/build/vtop/$build/Vpdl_tb" +test="$name" +verilator+seed+"$seed" \
-        +verilator+rand+reset+2 +budget="$args" +content="$root/build/vtop/content/$build" >"$log" 2>&1
-      pass="^TEST $name $build PASSED" ;;
+      timeout "$run_limit" "$copy/build/vtop/$build/Vpdl_tb" +test="$name" "${common[@]}" \
+        +budget="$args" +content="$root/build/vtop/content/$build" >"$log" 2>&1
+      pass="^TEST $name $build PASSED"
+      fail="^TEST $name $build FAILED" ;;
   esac
-  if grep -q "$pass" "$log"; then
-    echo "$id SURVIVED ($unit: $test)"
+  if grep -qE "$pass" "$log"; then
+    echo PASS
+  elif grep -qE "$fail|Assertion failed" "$log"; then
+    echo FAIL
   else
-    echo "$id KILLED ($unit: $test)"
+    echo NOVERDICT
   fi
 }
-export -f run_one bench_build
-export root work
 
-selected=$(mktemp)
-trap 'rm -f "$selected"' EXIT
-tail -n +2 mutants/table.tsv | while IFS=$'\t' read -r id unit kind file old new test; do
-  for u in "${units[@]}"; do
-    [ "$u" = "$unit" ] && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$old" "$new" "$test"
+# Copies the tree without build output or history
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+}
+
+# Puts the fault on the chosen line of the copy. The occurrence n/m names the
+# n-th of the m lines that hold the old text, so a change in m means the row
+# must be looked at again before it can be applied.
+apply_fault() {
+  local copy=$1 file=$2 old=$3 new=$4 occurrence=$5
+  local nth=${occurrence%/*} total=${occurrence#*/} found
+  found=$(grep -cF -- "$old" "$copy/$file")
+  if [ "$found" -eq 0 ]; then
+    echo GONE
+  elif [ "$found" -ne "$total" ]; then
+    echo "MOVED ($found lines hold the old text, the table names $occurrence)"
+  else
+    OLD=$old NEW=$new NTH=$nth perl -pi -e \
+      'if (index($_, $ENV{OLD}) >= 0 && ++$n == $ENV{NTH}) { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' \
+      "$copy/$file"
+    if cmp -s "$root/$file" "$copy/$file"; then
+      echo "UNCHANGED (the fault did not apply)"
+    else
+      echo APPLIED
+    fi
+  fi
+}
+
+# UNMUTATED TREE
+# Every test of the selection must pass on the unmutated tree, or its kills
+# mean nothing. One copy is shared, and each model is built once under a lock.
+base_one() {
+  local bench=$1 build=$2 name=$3 seed=$4 args=$5
+  local copy=$work/base log verdict
+  log=$copy/$bench-$build-$name-$seed.log
+  if ! flock "$work/base.$bench.$build.lock" bash -c 'bench_build "$@"' _ "$copy" "$bench" "$build" \
+    >"$copy/build-$bench-$build.log" 2>&1; then
+    echo "BASE $bench $build NOBUILD (see $copy/build-$bench-$build.log)"
+    return 0
+  fi
+  verdict=$(bench_run "$copy" "$bench" "$build" "$name" "$seed" "$args" "$log")
+  echo "BASE $bench $build $name $seed $verdict"
+}
+
+# MUTANTS
+row_one() {
+  local id=$1 unit=$2 file=$4 old=$5 new=$6 test=$7 occurrence=$8
+  local bench build name seed args copy=$work/$id applied verdict
+  read -r bench build name seed args <<<"$test"
+  copy_tree "$copy"
+  applied=$(apply_fault "$copy" "$file" "$old" "$new" "$occurrence")
+  case $applied in
+    APPLIED) ;;
+    GONE)
+      echo "$id GONE (the line is no longer in $file)"
+      return 0 ;;
+    *)
+      echo "$id NOTAPPLIED $applied"
+      return 0 ;;
+  esac
+
+  # Rows proved equivalent run their eqy proof instead of the test
+  if [ -f "mutants/eqy/$id.eqy" ]; then
+    mkdir -p "$copy/eqy"
+    ln -s "$root/rtl" "$copy/eqy/gold"
+    ln -s "$copy/rtl" "$copy/eqy/gate"
+    cp "mutants/eqy/$id.eqy" mutants/eqy/*.sv "$copy/eqy/" 2>/dev/null
+    if (cd "$copy/eqy" && timeout "$run_limit" eqy -f "$id.eqy") >"$copy/eqy.log" 2>&1 &&
+      grep -qx PASS "$copy/eqy/$id/status"; then
+      echo "$id EQUIVALENT (eqy, mutants/eqy/$id.eqy)"
+    else
+      echo "$id UNPROVED (eqy did not pass, see $copy/eqy.log)"
+    fi
+    return 0
+  fi
+
+  if ! bench_build "$copy" "$bench" "$build" >"$copy/build.log" 2>&1; then
+    echo "$id NOBUILD (see $copy/build.log)"
+    return 0
+  fi
+  verdict=$(bench_run "$copy" "$bench" "$build" "$name" "$seed" "$args" "$copy/run.log")
+  case $verdict in
+    FAIL) echo "$id KILLED ($unit: $test)" ;;
+    PASS) echo "$id SURVIVED ($unit: $test)" ;;
+    *) echo "$id NOVERDICT ($unit: $test, see $copy/run.log)" ;;
+  esac
+}
+export -f bench_build bench_run copy_tree apply_fault base_one row_one
+export root work run_limit
+
+copy_tree "$work/base"
+
+# The base tests go first in the queue, so that their builds overlap the rows
+jobs_file=$work/jobs
+{
+  while IFS=$'\t' read -r id _ _ _ _ _ test _; do
+    [ -f "mutants/eqy/$id.eqy" ] || echo "$test"
+  done <"$selected" | sort -u | while read -r bench build name seed args; do
+    printf 'base_one\0%s\0%s\0%s\0%s\0%s\0\0\0\0' "$bench" "$build" "$name" "$seed" "$args"
   done
-done >"$selected"
+  while IFS=$'\t' read -r id unit kind file old new test occurrence; do
+    printf 'row_one\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' \
+      "$id" "$unit" "$kind" "$file" "$old" "$new" "$test" "$occurrence"
+  done <"$selected"
+} >"$jobs_file"
 
-results=$(xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ <"$selected")
-echo "$results" | sort
+results=$(xargs -0 -P "$jobs" -n 9 bash -c '"$@"' _ <"$jobs_file" 2>&1)
+
+# VERDICT
+echo "$results" | grep '^BASE' | sort
+echo "$results" | grep -v '^BASE' | sort
 waived=$(grep -v '^#' mutants/waived 2>/dev/null | cut -f1)
 bad=0
-while read -r id verdict _; do
-  [ -n "$id" ] || continue
-  case $verdict in
-    KILLED | GONE | NOBUILD) ;;
-    *) grep -qx "$id" <<<"$waived" || bad=1 ;;
+while read -r first second rest; do
+  [ -n "$first" ] || continue
+  if [ "$first" = BASE ]; then
+    case $rest in *PASS) ;; *) bad=1 ;; esac
+    continue
+  fi
+  case $second in
+    KILLED | GONE | NOBUILD | EQUIVALENT) ;;
+    SURVIVED) grep -qx "$first" <<<"$waived" || bad=1 ;;
+    *) bad=1 ;;
   esac
 done <<<"$results"
+rows=$(wc -l <"$selected")
+echo "mutants: $rows rows of units ${units[*]}, $(($(date +%s) - start)) s wall time"
+[ "$bad" -eq 0 ] || echo "mutants: FAILED (a survivor not waived, a row not applied or a failing base test)"
 exit $bad

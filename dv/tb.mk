@@ -3,7 +3,7 @@ VERILATOR ?= verilator
 JOBS      ?= 2
 VTOP      ?= $(ROOT)/build/vtop
 TOP_BUILDS ?= small large
-TEST_LISTS ?= top_tests.list rd_tests.list pwr_tests.list life_tests.list
+TEST_LISTS ?= top_tests.list rd_tests.list pwr_tests.list life_tests.list edge_tests.list
 
 # The build's file list when there is one, else every unit in rtl/
 RTL_PKG   := $(ROOT)/rtl/pdl_pkg.sv

@@ -4,6 +4,8 @@ package pdl_top_tests_pkg;
   import pdl_ref_pkg::*;
   import pdl_env_pkg::*;
 
+  typedef class pdl_edge_tests;
+
   class pdl_top_test;
     pdl_env        env;
     pdl_host       host;
@@ -558,7 +560,10 @@ package pdl_top_tests_pkg;
         "wr_backpressure": backpressure_test(640, 368, large_build);
         "wr_reset": reset_test(32, 960, 544, large_build);
         "wr_cfg_hold": cfg_hold_test(640, 360, large_build);
-        default: pdl_log::error($sformatf("unknown test %s", env.test_name));
+        default: begin
+          pdl_edge_tests edge_tests = new(env);
+          edge_tests.run_edge();
+        end
       endcase
     endtask
   endclass
@@ -566,5 +571,6 @@ package pdl_top_tests_pkg;
   `include "pdl_rd_tests.svh"
   `include "pdl_pwr_tests.svh"
   `include "pdl_life_tests.svh"
+  `include "pdl_edge_tests.svh"
 
 endpackage

@@ -5,7 +5,7 @@
 set -uo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
-work=$root/build/mutants
+work=${MUTANT_WORK:-$root/build/mutants}
 jobs=${JOBS:-2}
 run_limit=${MUTANT_TIMEOUT:-3600} # wall-clock seconds per test run; running out is no kill
 units=("$@")
@@ -126,17 +126,23 @@ apply_fault() {
 
 # UNMUTATED TREE
 # Every test of the selection must pass on the unmutated tree, or its kills
-# mean nothing. One copy is shared, and each model is built once under a lock.
-base_one() {
-  local bench=$1 build=$2 name=$3 seed=$4 args=$5
-  local copy=$work/base log verdict
-  log=$copy/$bench-$build-$name-$seed.log
-  if ! flock "$work/base.$bench.$build.lock" bash -c 'bench_build "$@"' _ "$copy" "$bench" "$build" \
+# mean nothing. One copy is shared. Its models are built first, and its tests
+# run last, each after taking the lock of its model's build.
+base_build() {
+  local bench=$1 build=$2 copy=$work/base
+  if flock "$work/base.$bench.$build.lock" bash -c 'bench_build "$@"' _ "$copy" "$bench" "$build" \
     >"$copy/build-$bench-$build.log" 2>&1; then
+    echo "BASE $bench $build built"
+  else
     echo "BASE $bench $build NOBUILD (see $copy/build-$bench-$build.log)"
-    return 0
   fi
-  verdict=$(bench_run "$copy" "$bench" "$build" "$name" "$seed" "$args" "$log")
+}
+
+base_test() {
+  local bench=$1 build=$2 name=$3 seed=$4 args=$5 copy=$work/base verdict
+  flock "$work/base.$bench.$build.lock" true
+  verdict=$(bench_run "$copy" "$bench" "$build" "$name" "$seed" "$args" \
+    "$copy/$bench-$build-$name-$seed.log")
   echo "BASE $bench $build $name $seed $verdict"
 }
 
@@ -183,23 +189,35 @@ row_one() {
     *) echo "$id NOVERDICT ($unit: $test, see $copy/run.log)" ;;
   esac
 }
-export -f bench_build bench_run copy_tree apply_fault base_one row_one
+export -f bench_build bench_run copy_tree apply_fault base_build base_test row_one
 export root work run_limit
 
 copy_tree "$work/base"
 
-# The base tests go first in the queue, so that their builds overlap the rows
+# Base builds first, so that they overlap the rows, then the top-level rows,
+# which take longest, then the others, and the base tests last. A row whose
+# line is gone from the tree, or that is proved by eqy, needs no base test.
+tests=$work/tests
+while IFS=$'\t' read -r id _ _ file old _ test _; do
+  [ -f "mutants/eqy/$id.eqy" ] && continue
+  grep -qF -- "$old" "$file" && echo "$test"
+done <"$selected" | sort -u >"$tests"
 jobs_file=$work/jobs
 {
-  while IFS=$'\t' read -r id _ _ _ _ _ test _; do
-    [ -f "mutants/eqy/$id.eqy" ] || echo "$test"
-  done <"$selected" | sort -u | while read -r bench build name seed args; do
-    printf 'base_one\0%s\0%s\0%s\0%s\0%s\0\0\0\0' "$bench" "$build" "$name" "$seed" "$args"
+  cut -d' ' -f1,2 "$tests" | sort -ru | while read -r bench build; do
+    printf 'base_build\0%s\0%s\0\0\0\0\0\0\0' "$bench" "$build"
   done
-  while IFS=$'\t' read -r id unit kind file old new test occurrence; do
-    printf 'row_one\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' \
-      "$id" "$unit" "$kind" "$file" "$old" "$new" "$test" "$occurrence"
-  done <"$selected"
+  for first in yes no; do
+    while IFS=$'\t' read -r id unit kind file old new test occurrence; do
+      [[ $test == top\ * ]] && top=yes || top=no
+      [ "$top" = "$first" ] || continue
+      printf 'row_one\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' \
+        "$id" "$unit" "$kind" "$file" "$old" "$new" "$test" "$occurrence"
+    done <"$selected"
+  done
+  while read -r bench build name seed args; do
+    printf 'base_test\0%s\0%s\0%s\0%s\0%s\0\0\0\0' "$bench" "$build" "$name" "$seed" "$args"
+  done <"$tests"
 } >"$jobs_file"
 
 results=$(xargs -0 -P "$jobs" -n 9 bash -c '"$@"' _ <"$jobs_file" 2>&1)
@@ -212,7 +230,7 @@ bad=0
 while read -r first second rest; do
   [ -n "$first" ] || continue
   if [ "$first" = BASE ]; then
-    case $rest in *PASS) ;; *) bad=1 ;; esac
+    case $rest in *PASS | *built) ;; *) bad=1 ;; esac
     continue
   fi
   case $second in

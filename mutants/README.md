@@ -1,16 +1,80 @@
 # Mutants
 
 Every row of `table.tsv` is a deliberate test bug: one line of the RTL with one
-operator changed. The rows were drawn by `draw.sh` (lines picked with `shuf`
-from a fixed seed per unit, half of them in control logic, the fault taken from
-a fixed operator list) and committed before any run. A row leaves the table only
-if it no longer builds or its line is gone, and later draws only add rows.
+operator changed. A row is only ever applied to a copy of the repository under
+`build/mutants/`, never to the product RTL. The rows were drawn by `draw.sh`
+(lines picked with `shuf` from a fixed seed per unit, half of them in control
+logic, the fault taken from a fixed operator list) and committed before any
+run. A row leaves the table only if it no longer builds or its line is gone,
+and later draws only add rows.
 
-`run.sh` copies the repository to `build/mutants/<id>`, applies one row to the
-copy and runs the row's test. A mutant counts as killed only when the test's own
-checks or its cycle watchdog fail it. A build error or a wall-clock time-out is
-not a kill. The units whose tests pass are listed in `ci_units`, and `make
-mutants` runs their rows.
+## Table
 
-The test column reads `bench build test seed args`, where bench is `top`
-(args is the clock budget), `pack`, `loc`, `regs` or `rc`.
+| Column | Content |
+|---|---|
+| id | row name, M01 to M30 |
+| unit | unit whose share the row belongs to |
+| kind | control or data, as drawn |
+| file | RTL file that holds the line |
+| old | the drawn line without its indent |
+| new | the same line with the fault |
+| test | `bench build test seed args`, the test that must catch the fault |
+| occurrence | `n/m`: the fault goes on the n-th of the m lines of the file that hold the old text |
+
+The bench is `top` (args is the clock budget), `pack`, `loc`, `regs` or `rc`.
+
+The table keeps a line without its indent, and the text can also be part of
+another line. `draw.sh` checked that the drawn line, indent included, was
+unique, so the occurrence column says which of the lines holding the text was
+drawn. Every row is `1/1` except M15. Its text `if (pick_first && (first_slot
+== SlotW'(s))) begin` is held by two lines of `rtl/pdl_pwr.sv`, in the drawing
+commit as now: the chain install of the first bank, which begins with that
+text, and the `end else if` that clears `need_first_q`. The row is the first
+of the two, because only that line carries the text after its indent. If the
+count of lines holding a row's text changes, `run.sh` refuses the row until the
+table is brought up to date.
+
+## Running
+
+`make mutants` runs `run.sh` on the units listed in `ci_units`, `JOBS` rows at
+a time. `mutants/run.sh UNIT ...` runs the rows of the named units.
+
+1. The unmutated tree is copied to `build/mutants/base`. Each model that the
+   selected rows use is built there once, and each distinct test is run there.
+   All of them must pass, otherwise a kill would mean nothing and the run fails.
+2. Each row is copied to `build/mutants/<id>`, the fault is put on its line,
+   only the model its test uses is built (one build of one bench), and the test
+   is run with its own seed. Top-level rows reuse the test content in
+   `build/vtop/content`, which is made if missing.
+3. A row with a configuration in `eqy/` is proved instead of simulated.
+
+| Verdict | Meaning | Run fails |
+|---|---|---|
+| KILLED | the test's checks, an assertion or its cycle watchdog failed | no |
+| SURVIVED | the test passed | yes, unless the row is in `waived` |
+| EQUIVALENT | the row's eqy proof passed | no |
+| GONE | no line of the file holds the old text any more | no |
+| NOBUILD | the mutated copy does not build (the row then leaves the table) | no |
+| NOTAPPLIED | the count of lines holding the text changed, or nothing changed | yes |
+| NOVERDICT | crash, wall-clock time-out or no result line | yes |
+| UNPROVED | the eqy run did not pass | yes |
+
+A build error or a wall-clock time-out is never a kill. The wall-clock limit of
+one test run is `MUTANT_TIMEOUT` seconds (3,600 by default).
+
+## Waivers and proofs
+
+`waived` lists at most two rows, each with the reason it cannot be caught.
+
+eqy was tried on the pattern of M05 and M12 and does not apply to them. It
+proves equivalence partition by partition between matched nets, and a matched
+net is a free input of every partition that reads it. Both mutants change a
+register only where an invariant from reset hides it (stage 3 is empty, or no
+requester offers a transfer in reset and the clock after it). Keeping that
+invariant inside one partition means leaving every net derived from those
+registers unmatched and resetting both designs from an initialized register.
+A small model of M05 still failed at its first step that way, because a wide
+output is split into bits and the valid bit becomes a free input again. On
+`pdl_pack` itself the default matching made 14,917 partitions, and the run was
+stopped while they were being written. The two rows therefore keep their
+written arguments.

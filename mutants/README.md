@@ -62,6 +62,15 @@ a time. `mutants/run.sh UNIT ...` runs the rows of the named units.
 A build error or a wall-clock time-out is never a kill. The wall-clock limit of
 one test run is `MUTANT_TIMEOUT` seconds (3,600 by default).
 
+## Rows whose line is gone
+
+M01 and M03 were drawn in the compressor's report of slots with beats in its
+pipeline (`slot_busy_o`). The report was removed from `pdl_cmp` and `pdl_pack`,
+because a beat of a slot that leaves ALLOCATED is discarded in the compressor
+in the next clock, before the release sequence first asks the packer whether
+the slot is idle. Both rows stay in the table and `run.sh` reports them as
+GONE.
+
 ## Waivers and proofs
 
 `waived` lists at most two rows, each with the reason it cannot be caught.

@@ -127,7 +127,7 @@ apply_fault() {
 # UNMUTATED TREE
 # Every test of the selection must pass on the unmutated tree, or its kills
 # mean nothing. One copy is shared. Its models are built first, and its tests
-# run last, each after taking the lock of its model's build.
+# run last, each making sure of its model under the lock of that build.
 base_build() {
   local bench=$1 build=$2 copy=$work/base
   if flock "$work/base.$bench.$build.lock" bash -c 'bench_build "$@"' _ "$copy" "$bench" "$build" \
@@ -140,7 +140,11 @@ base_build() {
 
 base_test() {
   local bench=$1 build=$2 name=$3 seed=$4 args=$5 copy=$work/base verdict
-  flock "$work/base.$bench.$build.lock" true
+  if ! flock "$work/base.$bench.$build.lock" bash -c 'bench_build "$@"' _ "$copy" "$bench" "$build" \
+    >>"$copy/build-$bench-$build.log" 2>&1; then
+    echo "BASE $bench $build $name $seed NOBUILD"
+    return 0
+  fi
   verdict=$(bench_run "$copy" "$bench" "$build" "$name" "$seed" "$args" \
     "$copy/$bench-$build-$name-$seed.log")
   echo "BASE $bench $build $name $seed $verdict"

@@ -221,9 +221,10 @@ Flow control
 The port takes one beat per clock while the units behind it keep up.
 ``wr_ready_o`` comes from flops and does not depend on ``wr_valid_i``. A beat
 accepted in a clock where the compressor cannot move it on waits in a one-beat
-skid register, and ``wr_ready_o`` is then low until that beat has moved on, so
-the port is closed for at least one clock after every stall. The beat waiting
-there is passed on first, so the compressor loses no clock. ``wr_ready_o`` is
+skid register, and ``wr_ready_o`` is then low until that beat has moved on.
+The port therefore stays closed for one clock after a stall that caught a
+beat. The beat waiting there is passed on first, so the compressor loses no
+clock. ``wr_ready_o`` is
 also low while the configuration error is set.
 
 Order of blocks
@@ -251,6 +252,47 @@ The fillers that follow a real block in the order are inserted immediately
 after it, before any later beat of any context is processed, and take pages by
 the same rule as real blocks. The fillers after the last real block of a row
 therefore come before its commit.
+
+Rate
+~~~~
+
+The units behind the write port keep up with one beat per clock except where
+the banks cannot take the words that the beats produce, because each bank
+takes one word per clock. The data words of a picture go to its current
+bank, and its address and trailer words go to the first bank of its chain,
+so while a picture is written into its first bank that bank takes both.
+Pictures written at the same time are in separate banks.
+
+The rate that the banks allow for a run of N beats is N / max(N, W), where W
+is the largest number of words that the run writes into one bank (data words,
+row padding, address words and trailers). For full-range blocks it is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Depth
+     - Block size
+     - First bank (data and table words)
+     - Later banks (data words)
+   * - 8 bit
+     - 136 bits
+     - 0.906 beats per clock
+     - 0.941 beats per clock
+   * - 10 bit
+     - 170 bits
+     - 0.730 beats per clock
+     - 0.753 beats per clock
+
+In the first bank every group of 24 blocks also brings one address word, so
+the rate is 24 / (24 * 136 / 128 + 1) at 8 bits and 24 / (24 * 170 / 128 + 1)
+at 10 bits. In a later bank it is 128 / 136 and 128 / 170. The padding and the
+trailer of a CTU row add at most two words per row, which these figures leave
+out.
+
+With no read traffic, every bank awake in time, no pool stall and the
+configuration error clear, N beats offered back to back are accepted within
+max(N, W) + 2 D clocks (D = 16). The margin covers the clocks before the
+first words of the run reach their bank.
 
 Write errors
 ~~~~~~~~~~~~
@@ -451,6 +493,64 @@ we = 1 writes ``wdata`` at ``addr``, en = 1 and we = 0 reads ``addr`` and the
 bank returns the word on ``bank_rdata_i[b]`` exactly two clocks later. The
 small build uses address bits [14:0] and keeps the rest zero. The block
 accesses a bank only while its power request and acknowledge are both high.
+
+Write issue and commit bounds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Word writes wait in the bank scheduler until their bank can take them. Reads
+of a bank go ahead of its writes, except for writes that are urgent: writes
+older than the age limit, writes of a context with a commit waiting, and the
+writes of a bank or of a scheduler that has reached its drain mark. Urgent
+writes leave oldest first, one per clock over all banks. Writes to different
+addresses can reach one bank in any order. A full queue of one bank never
+holds back writes to other banks.
+
+The bounds below use these constants, which are the same in both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - PipeBeats
+     - 10
+     - beats the write path holds between the write port and the packer output queue
+   * - PackOutDepth
+     - 8
+     - words in the packer output queue
+   * - StageDepth
+     - 4
+     - words in the scheduler's write staging
+   * - PoolDepth
+     - 16
+     - words in the scheduler's write pool, shared by all banks
+   * - AgeLimit
+     - 64
+     - clocks from its acceptance by the scheduler after which a write goes ahead of reads
+
+The bounds hold while every bank that holds or receives a write is on (power
+request and acknowledge high), no page take waits for a bank, and the
+configuration error is clear. Each filler block that the packer inserts after
+a beat accepted before the one measured adds one clock. Times are counted in
+clocks from the clock edge that accepts the beat on the write port.
+
+* Every word written for a beat reaches ``bank_req_o`` within T_write =
+  40 + 3 * PipeBeats + PackOutDepth + StageDepth + PoolDepth + AgeLimit
+  clocks (162 in both builds).
+* A write held while its bank was off, for any time, leaves within
+  StageDepth + PoolDepth + 2 clocks of the clock its bank turns on, once it
+  has waited AgeLimit clocks, provided every other bank that holds a write is
+  on.
+* A commit beat is reported, that is its row's committed bit is set, within
+  T_commit = 40 + 3 * PipeBeats + PackOutDepth + StageDepth + PoolDepth +
+  NumCtx clocks (102 small, 106 large). This holds when the context's
+  previous commit has been reported and the context sends no further beat
+  before the report, whatever the other contexts write and read, including
+  reads that keep another bank busy while its writes fill the write pool.
+
+Writes to an address are never reordered with reads of it, because a row's
+blocks are read only after its commit has been reported.
 
 Power handshake
 ~~~~~~~~~~~~~~~

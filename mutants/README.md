@@ -34,6 +34,12 @@ of the two, because only that line carries the text after its indent. If the
 count of lines holding a row's text changes, `run.sh` refuses the row until the
 table is brought up to date.
 
+A row follows its statement when the formatter only realigns it. M12 was drawn
+as `run_q   <= 1'b0;` and now reads `run_q <= 1'b0;` in the reset branch of
+`pdl_bsch`, after the age clock beside it was removed, so its old and new text
+were brought up to date. The rows of `pdl_pwr` (M13 to M16) were checked again
+after the chain bound was added and still name the same statements.
+
 ## Running
 
 `make mutants` runs `run.sh` on the units listed in `ci_units`, `JOBS` rows at

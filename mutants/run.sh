@@ -167,21 +167,6 @@ row_one() {
       return 0 ;;
   esac
 
-  # Rows proved equivalent run their eqy proof instead of the test
-  if [ -f "mutants/eqy/$id.eqy" ]; then
-    mkdir -p "$copy/eqy"
-    ln -s "$root/rtl" "$copy/eqy/gold"
-    ln -s "$copy/rtl" "$copy/eqy/gate"
-    cp "mutants/eqy/$id.eqy" mutants/eqy/*.sv "$copy/eqy/" 2>/dev/null
-    if (cd "$copy/eqy" && timeout "$run_limit" eqy -f "$id.eqy") >"$copy/eqy.log" 2>&1 &&
-      grep -qx PASS "$copy/eqy/$id/status"; then
-      echo "$id EQUIVALENT (eqy, mutants/eqy/$id.eqy)"
-    else
-      echo "$id UNPROVED (eqy did not pass, see $copy/eqy.log)"
-    fi
-    return 0
-  fi
-
   if ! bench_build "$copy" "$bench" "$build" >"$copy/build.log" 2>&1; then
     echo "$id NOBUILD (see $copy/build.log)"
     return 0
@@ -200,10 +185,9 @@ copy_tree "$work/base"
 
 # Base builds first, so that they overlap the rows, then the top-level rows,
 # which take longest, then the others, and the base tests last. A row whose
-# line is gone from the tree, or that is proved by eqy, needs no base test.
+# line is gone from the tree needs no base test.
 tests=$work/tests
-while IFS=$'\t' read -r id _ _ file old _ test _; do
-  [ -f "mutants/eqy/$id.eqy" ] && continue
+while IFS=$'\t' read -r _ _ _ file old _ test _; do
   grep -qF -- "$old" "$file" && echo "$test"
 done <"$selected" | sort -u >"$tests"
 jobs_file=$work/jobs
@@ -238,7 +222,7 @@ while read -r first second rest; do
     continue
   fi
   case $second in
-    KILLED | GONE | NOBUILD | EQUIVALENT) ;;
+    KILLED | GONE | NOBUILD) ;;
     SURVIVED) grep -qx "$first" <<<"$waived" || bad=1 ;;
     *) bad=1 ;;
   esac

@@ -52,18 +52,15 @@ a time. `mutants/run.sh UNIT ...` runs the rows of the named units.
    only the model its test uses is built (one build of one bench), and the test
    is run with its own seed. Top-level rows reuse the test content in
    `build/vtop/content`, which is made if missing.
-3. A row with a configuration in `eqy/` is proved instead of simulated.
 
 | Verdict | Meaning | Run fails |
 |---|---|---|
 | KILLED | the test's checks, an assertion or its cycle watchdog failed | no |
 | SURVIVED | the test passed | yes, unless the row is in `waived` |
-| EQUIVALENT | the row's eqy proof passed | no |
 | GONE | no line of the file holds the old text any more | no |
 | NOBUILD | the mutated copy does not build (the row then leaves the table) | no |
 | NOTAPPLIED | the count of lines holding the text changed, or nothing changed | yes |
 | NOVERDICT | crash, wall-clock time-out or no result line | yes |
-| UNPROVED | the eqy run did not pass | yes |
 
 A build error or a wall-clock time-out is never a kill. The wall-clock limit of
 one test run is `MUTANT_TIMEOUT` seconds (3,600 by default).

@@ -5,6 +5,7 @@ package pdl_top_tests_pkg;
   import pdl_env_pkg::*;
 
   typedef class pdl_cov_tests;
+  typedef class pdl_edge_tests;
 
   class pdl_top_test;
     pdl_env        env;
@@ -560,9 +561,14 @@ package pdl_top_tests_pkg;
         "wr_backpressure": backpressure_test(640, 368, large_build);
         "wr_reset": reset_test(32, 960, 544, large_build);
         "wr_cfg_hold": cfg_hold_test(640, 360, large_build);
-        default:
-        if (env.test_name.substr(0, 3) == "cov_") pdl_cov_tests::start(env);
-        else pdl_log::error($sformatf("unknown test %s", env.test_name));
+        default: begin
+          if (env.test_name.substr(0, 3) == "cov_") begin
+            pdl_cov_tests::start(env);
+          end else begin
+            pdl_edge_tests edge_tests = new(env);
+            edge_tests.run_edge();
+          end
+        end
       endcase
     endtask
   endclass
@@ -571,5 +577,6 @@ package pdl_top_tests_pkg;
   `include "pdl_pwr_tests.svh"
   `include "pdl_life_tests.svh"
   `include "pdl_cov_tests.svh"
+  `include "pdl_edge_tests.svh"
 
 endpackage

@@ -28,15 +28,16 @@ design=$("${flow[@]}" --no-print-directory print-DESIGN_NAME | sed -n 's/^DESIGN
 libs=$("${flow[@]}" --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: *//p')
 results=$work/results/asap7/$design/base
 report=$work/report.txt
+stat=$work/reports/asap7/$design/base/synth_stat.txt
 
 {
   echo "design: $design"
   echo "command: syn/synth.sh $build"
-  grep -E 'cells$|Chip area' "$work/reports/asap7/$design/base/synth_stat.txt" | tail -n 2
-  echo "macros:"
-  awk '$3 ~ /^fake/ {printf "  %s %d\n", $3, $1}' "$work/reports/asap7/$design/base/synth_stat.txt"
+  grep -E 'cells$|Chip area' "$stat" | tail -n 2
+  grep -h 'Elapsed time' "$work"/logs/asap7/"$design"/base/1_*_yosys*.log
   echo
 } > "$report"
+"$root/syn/unit_table.py" "$stat" > "$work/units.rst"
 
 DESIGN_NAME=$design LIB_FILES=$libs NETLIST=$results/1_2_yosys.v \
   SDC_FILE=$root/syn/constraint.sdc REPORT=$report PATHS=$work/paths.txt \

@@ -16,6 +16,9 @@ export ADDER_MAP_FILE      =
 # Keep the unit hierarchy so ABC maps each module once; repeated units (bank
 # queues, lookup banks, port ingresses) share one mapped module.
 export SYNTH_HIERARCHICAL  = 1
+# ABC's single delay-targeted mapping pass instead of five rounds of the speed
+# script, which took most of an hour per lookup bank.
+export ABC_AREA            = 1
 
 # RAM macros picked by the wrappers
 PDL_MACROS                 = fakeram7_256x32 fakeregfile_128x64 fakeregfile_32x46

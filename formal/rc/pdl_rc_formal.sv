@@ -325,6 +325,42 @@ module pdl_rc_formal
   p_progress :
   assert property (@(posedge clk_i) !rst_ni || prop_progress);
 
+  // HELPER INVARIANTS
+  // Facts about the reorder buffers that k-induction cannot learn from the
+  // properties alone: pointers against the count, free entries outside the
+  // window, and the in-flight count against the shadow count.
+  for (genvar p = 0; p < NumPortsF; p++) begin : g_port_inv
+    localparam int unsigned RobIdxW = $clog2(RobDepthF);
+
+    logic [RobDepthF-1:0] in_window;
+    logic [RobDepthF-1:0] entry_ok;
+
+    always_comb begin
+      for (int i = 0; i < RobDepthF; i++) begin
+        logic [RobIdxW-1:0] offset;
+        offset = RobIdxW'(i) - u_rc.g_port[p].u_ingress.head_q;
+        in_window[i] = ({1'b0, offset} < u_rc.g_port[p].u_ingress.count_q);
+        entry_ok[i] = (u_rc.g_port[p].u_ingress.state_q[i] <= 3'd5)
+            && ((u_rc.g_port[p].u_ingress.state_q[i] == 3'd0) == !in_window[i]);
+      end
+    end
+
+    h_in_flight :
+    assert property (@(posedge clk_i) !rst_ni
+        || (32'(count_q[p]) == 32'(u_rc.g_port[p].u_ingress.in_flight)));
+    h_rob_count :
+    assert property (@(posedge clk_i) !rst_ni
+        || (32'(u_rc.g_port[p].u_ingress.count_q) <= RobDepthF));
+    h_rob_tail :
+    assert property (@(posedge clk_i) !rst_ni || (u_rc.g_port[p].u_ingress.tail_q
+        == RobIdxW'(u_rc.g_port[p].u_ingress.head_q + u_rc.g_port[p].u_ingress.count_q)));
+    h_rob_entries :
+    assert property (@(posedge clk_i) !rst_ni || (entry_ok == '1));
+    h_out_room :
+    assert property (@(posedge clk_i) !rst_ni
+        || (32'(u_rc.g_port[p].u_ingress.out_count) + 32'(u_rc.g_port[p].u_ingress.move_q) <= 4));
+  end
+
   // COVER
   c_hit_answered :
   cover property (@(posedge clk_i) rst_ni && answer[0] && answer[NumPortsF-1] && (count_q[0] == 2'd2));

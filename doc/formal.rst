@@ -1,19 +1,114 @@
 Formal verification
 ===================
 
-We prove with SymbiYosys at small sizes what simulation misses most easily.
-Yosys reads the RTL with ``read_slang`` and ``-D SYNTHESIS``, so the design's
-own assertions are left out, and every property is a clocked assertion of one
-expression over helper state in a harness. A harness can also run in
-Verilator with random stimulus, where the same properties are checked as
-concurrent SVA. ``make -C formal`` runs the proofs that have converged. A proof
-that is undecided or times out fails its target.
+We prove with SymbiYosys at small sizes what simulation misses most easily:
+ordering, nothing lost or duplicated, and progress within a bound. Yosys reads
+the RTL with ``read_slang`` and ``-D SYNTHESIS``, so the design's own
+assertions are left out, and every property is a clocked assertion of one
+expression over helper state in a harness. Each harness also runs in Verilator
+with random stimulus, where the same properties are checked as concurrent SVA
+and the environment rules are checked as assertions, so stimulus that breaks
+them fails the run.
+
+``make formal`` runs ``make -C formal all``, which holds the proofs that decide
+in a few minutes and the simulation runs. It fails on a failed, undecided or
+crashed proof, and on a proof that reaches its time limit. The proofs that have
+not decided are kept in ``make -C formal open`` and are listed with their status
+below. A proof by k-induction states the depth of its induction, and a bounded
+proof states its depth.
+
+Some proofs assume helper invariants that another task proves (``chformal
+-assert2assume`` in the ``.sby`` file). This is sound because the helper is
+proved under the same or a weaker environment, and the table names the task
+that proves it.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Property
+     - Target (task)
+     - Engine
+     - Depth
+     - Result
+   * - pdl_pwr
+     - gating rule and chain ownership
+     - ``pwr-prove``
+     - abc pdr
+     - unbounded
+     - proved
+   * - pdl_rc
+     - ``p_port_limit`` with ``h_in_flight``, ``h_rob_count``, ``h_out_room``
+     - ``rc-prove_limit``
+     - smtbmc yices
+     - k-induction, depth 8
+     - proved
+   * - pdl_rc
+     - all three properties and all helpers
+     - ``rc-bmc``
+     - abc bmc3
+     - bounded, 16 steps
+     - no counterexample
+   * - pdl_rc
+     - ``p_rsp_in_order`` with the order helpers
+     - ``rc-kind_order`` (open)
+     - smtbmc yices
+     - k-induction, depth 12
+     - RESULT_KIND_ORDER
+   * - pdl_rc
+     - ``p_rsp_in_order``
+     - ``rc-prove_order`` (open)
+     - abc pdr
+     - unbounded
+     - undecided, stopped at frame 11 after 29 minutes
+   * - pdl_rc
+     - ``p_progress``
+     - ``rc-prove_progress`` (open)
+     - abc pdr
+     - unbounded
+     - undecided, stopped at frame 24 after 35 minutes
+   * - pdl_bsch
+     - ``h_pool``
+     - ``bsch-safe_pool``
+     - smtbmc yices
+     - k-induction, depth 2
+     - RESULT_SAFE_POOL
+   * - pdl_bsch
+     - ``p_wr_once``, ``p_wr_place``, ``h_wr``
+     - ``bsch-safe_wr``
+     - smtbmc yices
+     - k-induction, depth 2
+     - RESULT_SAFE_WR
+   * - pdl_bsch
+     - ``p_rd_once``, ``p_rd_place``, ``p_rsp_time``, ``p_rsp_word``, ``p_rsp_due``, ``h_rd``
+     - ``bsch-safe_rd``
+     - smtbmc yices
+     - k-induction, depth 2
+     - RESULT_SAFE_RD
+   * - pdl_bsch
+     - ``p_wr_bound``
+     - ``bsch-bound_wr``
+     - abc pdr
+     - unbounded
+     - RESULT_BOUND_WR
+   * - pdl_bsch
+     - ``p_rd_bound``
+     - ``bsch-bound_rd`` (open)
+     - abc pdr
+     - unbounded
+     - RESULT_BOUND_RD
+
+MAKE_FORMAL_TIME
 
 Read cache
 ----------
 
 The harness ``pdl_rc_formal`` instantiates pdl_rc with the configuration
-below. Parameters that the RTL does not let us shrink keep their build values.
+below, the smallest at which two requests meet on one set and on one MSHR.
+Parameters that the RTL does not let us shrink keep their build values.
 
 .. list-table::
    :header-rows: 1
@@ -72,49 +167,39 @@ properties are:
 - ``p_progress``: while a port has requests in flight, its oldest request is
   answered within 40 clocks of becoming the oldest.
 
+The limit is proved by k-induction with three helper invariants: the shadow
+count equals the port's in-flight count (reorder entries, the move stage and
+the output queue), the reorder count is at most its depth, and the output queue
+and move stage never hold more than the queue depth.
+
+For the order we wrote helper invariants that tie every copy of a block's data
+to the key it is held for, and every reorder entry in the Issued state to
+exactly one token in the lookup pipeline (L1 to L4) or in the bank write queue
+of its port:
+
+- reorder pointers, counts and free entries (``h_rob_tail``, ``h_rob_entries``);
+- entry tokens, pipeline keys and the bank credits per port
+  (``h_order_port``), which also carries the shadow order through the output
+  queue, the move stage and the reorder window;
+- cache lines against their tags, and tags read one clock earlier against the
+  tags of valid ways (``h_order_lines``, ``h_order_tags``);
+- MSHRs against the locator model, the miss and refill queues, the delivery
+  register and the pending way they will fill (``h_order_mshr``);
+- install buffer entries against the tags of their ways (``h_order_inst``).
+
+Every helper holds in the 200,000-clock simulation run and in the 16-step
+bmc. KIND_ORDER_TEXT
+
 Cover statements reach a park (step 8), a retry (step 7) and a clock in which
 both ports answer with two requests in flight (step 12).
 
-.. list-table::
-   :header-rows: 1
-
-   * - Property
-     - Task and engine
-     - Depth
-     - Result
-     - Run time
-   * - ``p_port_limit``
-     - ``prove_limit``, abc pdr
-     - unbounded
-     - proved in 9 s before the install buffer was added; undecided after 10 minutes on the current RTL, so the task moved to ``rc-open``
-     - over 10 min
-   * - all three
-     - ``bmc``, abc bmc3
-     - 16 steps
-     - no counterexample
-     - 30 s
-   * - covers
-     - ``cover``, smtbmc yices
-     - 20 steps
-     - all reached
-     - 7 s
-   * - ``p_rsp_in_order``
-     - ``prove_order``, abc pdr
-     - unbounded
-     - undecided, stopped at frame 11
-     - 29 min
-   * - ``p_progress``
-     - ``prove_progress``, abc pdr
-     - unbounded
-     - undecided, stopped at frame 24
-     - 35 min
-
-``make -C formal rc`` runs the bmc and cover rows and the simulation. The
-three unbounded proofs are kept out of it and run by ``make -C formal
-rc-open``, which fails on the time limit of one hour each. Until one of them converges,
-order is proved for the first 16 steps after reset only, and progress is
-checked only in simulation, because a wait of 40 clocks is beyond the bmc
-depth. The undecided runs were made on a machine shared with other jobs.
+``make -C formal rc-sim`` builds the harness with ``tb_pdl_rc_formal`` and runs
+200,000 clocks at seed 7101. Every port offers random tags, responses and misses
+are taken at random within the rules above, refills come back in random order,
+the cache enable toggles, and reset is applied in mid-traffic every 40,000
+clocks. A watchdog fails the run when a port with requests in flight sees no
+response for 2,000 clocks. In that run the oldest request of a port waited 33
+clocks at most, against the bound of 40.
 
 We checked that the properties can fail by running two deliberate test bugs on
 copies in the build folder, never in the product:
@@ -129,15 +214,93 @@ copies in the build folder, never in the product:
    * - The progress bound is cut to 4 clocks
      - ``p_progress`` at step 8 (bmc3)
 
-``make -C formal rc-sim`` builds the harness with ``tb_pdl_rc_formal`` and runs
-200,000 clocks at seed 7101. Every port offers random tags, responses and misses
-are taken at random within the rules above, refills come back in random order,
-the cache enable toggles, and reset is applied in mid-traffic every 40,000
-clocks. The assumptions are checked as assertions there, so stimulus that
-breaks them fails the run. A watchdog fails the run when a port with requests
-in flight sees no response for 2,000 clocks. In that run the oldest request of
-a port waited 33 clocks at most, against the bound of 40.
+Until the order and progress proofs decide, order is proved for the first 16
+steps after reset only, and progress is checked only in simulation, because a
+wait of 40 clocks is beyond the bmc depth. The proof leaves out the
+invalidation walk, release of a slot, watermark holds, error responses, reset
+in mid-traffic (simulation only), more than one lookup bank, and the build
+sizes.
 
-The proof leaves out the invalidation walk, release of a slot, watermark holds,
-error responses, reset in mid-traffic (simulation only), more than one lookup
-bank, and the build sizes.
+Bank scheduler
+--------------
+
+The harness ``pdl_bsch_formal`` instantiates pdl_bsch through its parameters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Harness
+     - Note
+   * - Banks
+     - 8, of which 2 take traffic
+     - the read return needs at least its group of 8 banks; idle banks hold no state
+   * - Read lanes
+     - 2 (one lookup bank)
+     -
+   * - Contexts
+     - 2
+     - the write pool does not elaborate with one context
+   * - StageDepth
+     - 4
+     -
+   * - PoolDepth
+     - 8
+     - the fewest at or above the bank drain mark of 6
+   * - AgeLimit
+     - 8 clocks
+     -
+   * - Read queue per bank
+     - 2
+     -
+   * - Address, tag and data bits
+     - 2 low bits free, a mark bit, the rest zero
+     - only 2 data bits are followed
+
+The environment follows these rules:
+
+- Requests are held until taken, name a bank that takes traffic, and (writes)
+  a context of the build.
+- A bank is on before anything for it is offered, and it stays on while a
+  request for it is offered or it is not idle, as the power manager
+  guarantees.
+- At most one write and one read after reset carry the mark bit (the top
+  address bit). A marked read also has the top tag bit set, and no other read
+  has it. The solver chooses which write and which read are marked, so every
+  accepted request is covered.
+- For the read bound only, writes are limited to one word in two clocks, with
+  bursts of two words: a credit of one a clock up to four, and two credits a
+  word.
+- ``commit_pending_i``, the bank read data and the cache of other traffic are free.
+- Reset is asserted in the first clock only.
+
+The properties follow the marked write and the marked read:
+
+- ``p_wr_once`` and ``p_wr_place``: the marked write reaches a bank port
+  exactly once, at its own bank and address with its own data, and only after
+  it was accepted.
+- ``p_wr_bound``: it is on its bank port at most StageDepth + AgeLimit +
+  PoolDepth + 2 clocks after the clock it was accepted, which is 22 clocks in
+  the harness and 86 clocks at the build values (StageDepth 4, PoolDepth 16,
+  AgeLimit 64). This is the bound of the bank scheduler section of the
+  microarchitecture description.
+- ``p_rd_once`` and ``p_rd_place``: the marked read reaches a bank port exactly
+  once, at its own bank and address.
+- ``p_rsp_time``, ``p_rsp_word`` and ``p_rsp_due``: its response comes exactly
+  once, on its own lane, 4 clocks after the bank access, with its own tag and
+  the word the bank returned 2 clocks after the access.
+- ``p_rd_bound``: the marked read is on its bank port at most RD_BOUND clocks
+  after it was accepted, under the write rate limit above.
+
+The helper invariants (``h_pool``, ``h_wr``, ``h_rd``) give the staging queue,
+pool, read queue and skid pointers against their counts and valid bits, the
+pool's arrival order (irreflexive, total and transitive over valid entries,
+with older entries never younger in age), the per-bank counts and drain flags,
+and the one place where each marked request is held with its bank, address,
+data, lane, tag and age.
+
+BSCH_SIM_TEXT
+
+The write bound does not cover a bank that is off while its write waits, which
+the environment rules out. The proof leaves out reset in mid-traffic
+(simulation only), more than one lookup bank, and the build sizes.

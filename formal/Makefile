@@ -9,9 +9,12 @@ VERILATOR ?= verilator
 # POWER MANAGER
 PWR_TASKS = prove cover
 
-.PHONY: all pwr rc rc-open rc-prove_order rc-prove_progress rc-prove_limit rc-bmc rc-cover rc-sim clean
+.PHONY: all open pwr rc rc-open bsch bsch-open rc-sim bsch-sim clean
 
-all: pwr rc
+# The proofs that decide in a few minutes. The others are in open.
+all: pwr rc bsch
+
+open: rc-open bsch-open
 
 pwr: $(addprefix pwr-,$(PWR_TASKS))
 
@@ -24,13 +27,13 @@ RC_RTL = $(addprefix $(ROOT)/rtl/,pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_ram
          pdl_rc_arb.sv pdl_rc_bank.sv pdl_rc_ingress.sv pdl_rc_scan.sv pdl_rc.sv)
 RC_TB  = rc/pdl_rc_formal.sv rc/tb_pdl_rc_formal.sv
 
-RC_TASKS = bmc cover
+RC_TASKS = prove_limit bmc cover
 
 rc: $(addprefix rc-,$(RC_TASKS)) rc-sim
 
-# The unbounded proofs have not converged on the current RTL, so they are kept
+# The unbounded order and progress proofs have not converged, so they are kept
 # out of rc. Each stops and fails after an hour.
-RC_OPEN = prove_order prove_limit prove_progress
+RC_OPEN = prove_order kind_order prove_progress
 
 rc-open: $(addprefix rc-,$(RC_OPEN))
 
@@ -52,6 +55,36 @@ rc-sim: $(BUILD_DIR)/rc_sim/Vtb_pdl_rc_formal
 	  grep -q '^PASS tb_pdl_rc_formal' $(BUILD_DIR)/rc_sim.log || { tail -20 $(BUILD_DIR)/rc_sim.log; exit 1; }
 	grep '^PASS' $(BUILD_DIR)/rc_sim.log
 
+# BANK SCHEDULER
+BSCH_RTL = $(addprefix $(ROOT)/rtl/,pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_bsch_arb.sv \
+           pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv)
+BSCH_TB  = bsch/pdl_bsch_formal.sv bsch/tb_pdl_bsch_formal.sv
+
+BSCH_TASKS = safe_wr safe_rd bound_wr cover
+BSCH_OPEN  = bound_rd
+
+bsch: $(addprefix bsch-,$(BSCH_TASKS)) bsch-sim
+
+bsch-open: $(addprefix bsch-,$(BSCH_OPEN))
+
+$(addprefix bsch-,$(BSCH_TASKS) $(BSCH_OPEN)): bsch-%:
+	mkdir -p $(BUILD_DIR)
+	cd bsch && $(SBY) -f -d $(BUILD_DIR)/bsch_$* bsch.sby $*
+
+$(BUILD_DIR)/bsch_sim/Vtb_pdl_bsch_formal: $(BSCH_RTL) $(BSCH_TB)
+	mkdir -p $(BUILD_DIR)/bsch_sim
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
+	  -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND --x-initial unique --x-assign unique -CFLAGS -O1 \
+	  --top-module tb_pdl_bsch_formal --Mdir $(BUILD_DIR)/bsch_sim $(BSCH_RTL) $(BSCH_TB) \
+	  > $(BUILD_DIR)/bsch_sim.build.log 2>&1 || { tail -40 $(BUILD_DIR)/bsch_sim.build.log; exit 1; }
+
+bsch-sim: $(BUILD_DIR)/bsch_sim/Vtb_pdl_bsch_formal
+	$< +verilator+seed+7201 +verilator+rand+reset+2 +cycles=200000 > $(BUILD_DIR)/bsch_sim.log 2>&1; \
+	  grep -q '^PASS tb_pdl_bsch_formal' $(BUILD_DIR)/bsch_sim.log || { tail -20 $(BUILD_DIR)/bsch_sim.log; exit 1; }
+	grep '^PASS' $(BUILD_DIR)/bsch_sim.log
+
 clean:
 	rm -rf $(addprefix $(BUILD_DIR)/rc_,$(RC_TASKS) $(RC_OPEN)) $(BUILD_DIR)/rc_sim \
-	  $(BUILD_DIR)/rc_sim.build.log $(BUILD_DIR)/rc_sim.log
+	  $(BUILD_DIR)/rc_sim.build.log $(BUILD_DIR)/rc_sim.log \
+	  $(addprefix $(BUILD_DIR)/bsch_,$(BSCH_TASKS) $(BSCH_OPEN)) $(BUILD_DIR)/bsch_sim \
+	  $(BUILD_DIR)/bsch_sim.build.log $(BUILD_DIR)/bsch_sim.log

@@ -3,6 +3,9 @@ module pdl_bsch_formal
   import pdl_pkg::*;
 #(
     parameter int unsigned UsedBanksF = 2,  // banks that take traffic
+    parameter int unsigned StageDepthF = 4,
+    parameter int unsigned PoolDepthF = 8,  // fewest above the bank drain mark
+    parameter int unsigned AgeLimitF = 8,
     localparam int unsigned NumBanksF = 8,  // fewest that the read return allows
     localparam int unsigned NumLanesF = 2,  // read lanes, one lookup bank
     localparam int unsigned CheckW = 2  // data bits followed through the scheduler
@@ -13,7 +16,7 @@ module pdl_bsch_formal
     // Free environment choices
     input  logic         [          1:0]              wr_valid_i,
     input  pdl_bwr_t     [          1:0]              wr_i,
-    input  logic                                      commit_pending_i,
+    input  logic         [          1:0]              commit_pending_i,
     input  logic         [NumLanesF-1:0]              rd_valid_i,
     input  pdl_brd_req_t [NumLanesF-1:0]              rd_i,
     input  logic         [NumBanksF-1:0]              bank_on_i,
@@ -33,7 +36,7 @@ module pdl_bsch_formal
       MaxWidth: 64,
       MaxHeight: 64,
       MaxBitDepth: 8,
-      NumCtx: 1,
+      NumCtx: 2,
       NumPorts: 2,
       NumBanks: NumBanksF,
       BankWords: 2048,
@@ -48,9 +51,12 @@ module pdl_bsch_formal
       PackOutDepth: 1
   };
 
-  // Bounds in clocks while the bank is on, and the response latency
-  localparam int unsigned WrBound = `PDL_BSCH_WR_BOUND;
-  localparam int unsigned RdBound = `PDL_BSCH_RD_BOUND;
+  // Bounds in clocks from acceptance to the bank port, and the response latency.
+  // The read bound allows each of the reads that can be ahead of the tracked
+  // one (two in its lane skid, the bank read queue) two clocks per bank for
+  // the lane and two for the bank's writes, under the write rate rule below.
+  localparam int unsigned WrBound = StageDepthF + AgeLimitF + PoolDepthF + 2;
+  localparam int unsigned RdBound = (2 + CfgFormal.RdQueueDepth) * 4 * UsedBanksF;
   localparam int unsigned RspDelay = 4;  // bank access to response on its lane
   localparam int unsigned DataDelay = 2;  // bank access to read data at the bank port
 
@@ -67,7 +73,10 @@ module pdl_bsch_formal
   logic          [NumLanesF-1:0] rsp_valid;
 
   pdl_bsch #(
-      .Cfg(CfgFormal)
+      .Cfg       (CfgFormal),
+      .StageDepth(StageDepthF),
+      .PoolDepth (PoolDepthF),
+      .AgeLimit  (AgeLimitF)
   ) u_bsch (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -235,6 +244,17 @@ module pdl_bsch_formal
   logic [NumLanesF-1:0] rd_held_q;
   pdl_brd_req_t [NumLanesF-1:0] rd_held_req_q;
   logic [NumBanksF-1:0] keep_on_q;
+  logic [NumBanksF-1:0] offered;  // banks with a request offered this clock
+
+  always_comb begin
+    offered = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (wr_valid_i[k]) offered[BankIdxW'(wr_i[k].bank)] = 1'b1;
+    end
+    for (int l = 0; l < NumLanesF; l++) begin
+      if (rd_valid_i[l]) offered[BankIdxW'(rd_i[l].bank)] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -244,7 +264,7 @@ module pdl_bsch_formal
     end else begin
       wr_held_q <= wr_valid_i & ~wr_accept;
       rd_held_q <= rd_valid_i & ~rd_accept;
-      keep_on_q <= bank_on_i & ~bank_idle_o;
+      keep_on_q <= bank_on_i & (~bank_idle_o | offered);
     end
   end
 
@@ -295,7 +315,7 @@ module pdl_bsch_formal
     for (int k = 0; k < 2; k++) begin
       env_wr_held = env_wr_held && (!wr_held_q[k] || (wr_valid_i[k] && (wr_i[k] == wr_held_word_q[k])));
       env_wr_range = env_wr_range && (!wr_valid_i[k] || ((32'(wr_i[k].bank) < UsedBanksF)
-          && (wr_i[k].ctx == '0) && (wr_i[k].addr[MarkBit-1:FreeW] == '0)));
+          && (32'(wr_i[k].ctx) < CfgFormal.NumCtx) && (wr_i[k].addr[MarkBit-1:FreeW] == '0)));
       env_on_first = env_on_first && (!wr_valid_i[k] || bank_on_i[BankIdxW'(wr_i[k].bank)]);
     end
     env_wr_mark = ($countones(wr_mark) <= 1) && (!tw_seen_q || (wr_mark == '0));
@@ -353,45 +373,128 @@ module pdl_bsch_formal
   end
 
   // HELPER INVARIANTS
-  // Where the tracked requests are inside the scheduler, so that induction
-  // need not rediscover it: each is held in exactly one place while it is
-  // outstanding, and that place carries its bank, address, lane and tag.
-  localparam int unsigned StageDepth = 4;
-  localparam int unsigned WrDepth = CfgFormal.WrQueueDepth;
+  // Facts that induction cannot learn from the properties alone: queue
+  // pointers against counts and valid bits, the pool's arrival order and ages,
+  // and where the tracked requests are. Each tracked request is held in
+  // exactly one place while it is outstanding, and that place carries its
+  // bank, address, data, lane and tag.
   localparam int unsigned RdDepth = CfgFormal.RdQueueDepth;
+  localparam int unsigned AgeW = $clog2(AgeLimitF + 1);
+  localparam int unsigned DrainMark = 6;
+  localparam int unsigned LowMark = 2;
+  localparam int unsigned StagePtrW = $clog2(StageDepthF);
 
-  logic [NumBanksF-1:0][3:0] bank_wr_marks;
-  logic [NumBanksF-1:0]      bank_wr_fit;
-  logic [NumBanksF-1:0][3:0] bank_rd_marks;
-  logic [NumBanksF-1:0]      bank_rd_fit;
+  // Staging and pool
+  logic       shape_wr;
+  logic [7:0] wr_marks;
+  logic       wr_fit;
+  logic [AgeW-1:0] tw_age;
 
-  for (genvar b = 0; b < NumBanksF; b++) begin : g_bank_inv
-    always_comb begin
-      bank_wr_marks[b] = '0;
-      bank_wr_fit[b]   = 1'b1;
-      for (int e = 0; e < WrDepth; e++) begin
-        if (u_bsch.g_bank[b].u_bank.wr_valid_q[e] && u_bsch.g_bank[b].u_bank.wr_addr_q[e][MarkBit]) begin
-          bank_wr_marks[b] = bank_wr_marks[b] + 1'b1;
-          bank_wr_fit[b] = bank_wr_fit[b] && (BankIdxW'(b) == tw_bank_q)
-              && (u_bsch.g_bank[b].u_bank.wr_addr_q[e] == tw_addr_q)
-              && (u_bsch.u_wr_data.g_array.mem_q[b*WrDepth+e][CheckW-1:0] == tw_data_q);
+  assign tw_age = (tw_wait_q >= WaitW'(AgeLimitF)) ? AgeW'(AgeLimitF) : AgeW'(tw_wait_q);
+
+  always_comb begin
+    logic [StageDepthF-1:0] stage_in;
+    logic [AgeW-1:0] stage_old;  // oldest age in the staging queue
+    logic [NumBanksF-1:0][7:0] held;
+
+    shape_wr = (32'(u_bsch.stage_count_q) <= StageDepthF)
+        && (u_bsch.stage_wr_q == StagePtrW'(u_bsch.stage_rd_q + u_bsch.stage_count_q));
+    stage_old = '0;
+    for (int e = 0; e < StageDepthF; e++) begin
+      logic [StagePtrW-1:0] offset;
+      offset = StagePtrW'(e) - u_bsch.stage_rd_q;
+      stage_in[e] = ({1'b0, offset} < u_bsch.stage_count_q);
+      shape_wr = shape_wr && (u_bsch.stage_valid_q[e] == stage_in[e]);
+      if (stage_in[e]) begin
+        shape_wr = shape_wr && (32'(u_bsch.stage_q[e].word.bank) < UsedBanksF)
+            && (u_bsch.stage_q[e].age <= AgeW'(AgeLimitF));
+        if (u_bsch.stage_q[e].age > stage_old) stage_old = u_bsch.stage_q[e].age;
+      end
+    end
+    // Older staged words are nearer the head
+    for (int i = 0; i + 1 < StageDepthF; i++) begin
+      logic [StagePtrW-1:0] older;
+      logic [StagePtrW-1:0] newer;
+      older = u_bsch.stage_rd_q + StagePtrW'(i);
+      newer = u_bsch.stage_rd_q + StagePtrW'(i + 1);
+      if (32'(i + 1) < 32'(u_bsch.stage_count_q)) begin
+        shape_wr = shape_wr && (u_bsch.stage_q[older].age >= u_bsch.stage_q[newer].age);
+      end
+    end
+
+    held = '0;
+    shape_wr = shape_wr && (32'(u_bsch.u_pool.count_q) == 32'($countones(u_bsch.u_pool.valid_q)))
+        && (u_bsch.u_pool.pool_drain_q == (32'(u_bsch.u_pool.count_q) >= PoolDepthF - 2));
+    for (int e = 0; e < PoolDepthF; e++) begin
+      if (u_bsch.u_pool.valid_q[e]) begin
+        held[u_bsch.u_pool.bank_q[e]] = held[u_bsch.u_pool.bank_q[e]] + 1'b1;
+        shape_wr = shape_wr && (32'(u_bsch.u_pool.bank_q[e]) < UsedBanksF)
+            && (u_bsch.u_pool.age_q[e] <= AgeW'(AgeLimitF)) && (u_bsch.u_pool.age_q[e] >= stage_old)
+            && !u_bsch.u_pool.ahead_q[e][e];
+        for (int f = 0; f < PoolDepthF; f++) begin
+          if (u_bsch.u_pool.valid_q[f] && (f != e)) begin
+            shape_wr = shape_wr && (u_bsch.u_pool.ahead_q[e][f] != u_bsch.u_pool.ahead_q[f][e])
+                && (!u_bsch.u_pool.ahead_q[e][f] || (u_bsch.u_pool.age_q[f] >= u_bsch.u_pool.age_q[e]));
+            for (int g = 0; g < PoolDepthF; g++) begin
+              shape_wr = shape_wr && !(u_bsch.u_pool.ahead_q[e][f] && u_bsch.u_pool.ahead_q[f][g]
+                  && u_bsch.u_pool.valid_q[g] && !u_bsch.u_pool.ahead_q[e][g]);
+            end
+          end
         end
       end
-      if (u_bsch.g_bank[b].u_bank.acc_en_q && u_bsch.g_bank[b].u_bank.acc_we_q
-          && u_bsch.g_bank[b].u_bank.acc_addr_q[MarkBit]) begin
-        bank_wr_marks[b] = bank_wr_marks[b] + 1'b1;
-        bank_wr_fit[b] = bank_wr_fit[b] && (BankIdxW'(b) == tw_bank_q)
-            && (u_bsch.g_bank[b].u_bank.acc_addr_q == tw_addr_q)
-            && (u_bsch.ram_rdata[CheckW-1:0] == tw_data_q);
-      end
+    end
+    for (int b = 0; b < NumBanksF; b++) begin
+      shape_wr = shape_wr && (32'(held[b]) == 32'(u_bsch.u_pool.bank_count_q[b]))
+          && ((32'(held[b]) < DrainMark) || u_bsch.u_pool.bank_drain_q[b])
+          && (!u_bsch.u_pool.bank_drain_q[b] || (32'(held[b]) > LowMark));
+    end
 
+    // Tracked write
+    wr_marks = '0;
+    wr_fit   = 1'b1;
+    for (int e = 0; e < StageDepthF; e++) begin
+      if (stage_in[e] && u_bsch.stage_q[e].word.addr[MarkBit]) begin
+        wr_marks = wr_marks + 1'b1;
+        wr_fit = wr_fit && (BankIdxW'(u_bsch.stage_q[e].word.bank) == tw_bank_q)
+            && (u_bsch.stage_q[e].word.addr == tw_addr_q)
+            && (u_bsch.stage_q[e].word.data[CheckW-1:0] == tw_data_q)
+            && (u_bsch.stage_q[e].age == tw_age);
+      end
+    end
+    for (int e = 0; e < PoolDepthF; e++) begin
+      if (u_bsch.u_pool.valid_q[e] && u_bsch.u_pool.addr_q[e][MarkBit]) begin
+        wr_marks = wr_marks + 1'b1;
+        wr_fit = wr_fit && (u_bsch.u_pool.bank_q[e] == tw_bank_q)
+            && (u_bsch.u_pool.addr_q[e] == tw_addr_q)
+            && (u_bsch.u_pool.u_data.g_array.mem_q[e][CheckW-1:0] == tw_data_q)
+            && (u_bsch.u_pool.age_q[e] == tw_age);
+      end
+    end
+  end
+
+  // Read lanes, bank read queues and the return
+  logic       shape_rd;
+  logic [7:0] rd_marks;
+  logic       rd_fit;
+  logic       rd_stage_fit;
+  logic [NumBanksF-1:0] bank_rd_shape;
+  logic [NumBanksF-1:0][3:0] bank_rd_marks;
+  logic [NumBanksF-1:0] bank_rd_fit;
+
+  for (genvar b = 0; b < NumBanksF; b++) begin : g_bank_rd
+    always_comb begin
+      bank_rd_shape[b] = (32'(u_bsch.g_bank[b].u_bank.u_rd_queue.count_q) <= RdDepth)
+          && ((b < UsedBanksF) || ((u_bsch.g_bank[b].u_bank.u_rd_queue.count_q == '0)
+              && !u_bsch.g_bank[b].u_bank.acc_en_q && (u_bsch.g_bank[b].u_bank.rd_flight_q == '0)))
+          && (32'(u_bsch.g_bank[b].u_bank.u_rd_queue.wr_ptr_q) == (32'(u_bsch.g_bank[b].u_bank.u_rd_queue.rd_ptr_q)
+              + 32'(u_bsch.g_bank[b].u_bank.u_rd_queue.count_q)) % RdDepth);
       bank_rd_marks[b] = '0;
       bank_rd_fit[b]   = 1'b1;
       for (int e = 0; e < RdDepth; e++) begin
         logic in_queue;
         in_queue = (32'((e + RdDepth - int'(u_bsch.g_bank[b].u_bank.u_rd_queue.rd_ptr_q)) % RdDepth)
             < 32'(u_bsch.g_bank[b].u_bank.u_rd_queue.count_q));
-        bank_rd_fit[b] = bank_rd_fit[b] && (!in_queue
+        bank_rd_shape[b] = bank_rd_shape[b] && (!in_queue
             || (u_bsch.g_bank[b].u_bank.u_rd_queue.mem_q[e].tag[TagMark]
                 == u_bsch.g_bank[b].u_bank.u_rd_queue.mem_q[e].addr[MarkBit]));
         if (in_queue && u_bsch.g_bank[b].u_bank.u_rd_queue.mem_q[e].addr[MarkBit]) begin
@@ -402,7 +505,7 @@ module pdl_bsch_formal
               && (LaneIdxW'(u_bsch.g_bank[b].u_bank.u_rd_queue.mem_q[e].lane) == tr_lane_q);
         end
       end
-      bank_rd_fit[b] = bank_rd_fit[b] && (!u_bsch.g_bank[b].u_bank.acc_en_q
+      bank_rd_shape[b] = bank_rd_shape[b] && (!u_bsch.g_bank[b].u_bank.acc_en_q
           || u_bsch.g_bank[b].u_bank.acc_we_q
           || (u_bsch.g_bank[b].u_bank.acc_tag_q[TagMark] == u_bsch.g_bank[b].u_bank.acc_addr_q[MarkBit]));
       if (u_bsch.g_bank[b].u_bank.acc_en_q && !u_bsch.g_bank[b].u_bank.acc_we_q
@@ -416,76 +519,22 @@ module pdl_bsch_formal
     end
   end
 
-  // Queue pointers against counts and valid bits
-  logic [NumBanksF-1:0] bank_shape;
-
-  for (genvar b = 0; b < NumBanksF; b++) begin : g_bank_shape
-    always_comb begin
-      bank_shape[b] = (32'(u_bsch.g_bank[b].u_bank.wr_count_q) <= WrDepth)
-          && (u_bsch.g_bank[b].u_bank.wr_tail_q == $clog2(WrDepth)'(u_bsch.g_bank[b].u_bank.wr_head_q
-              + u_bsch.g_bank[b].u_bank.wr_count_q))
-          && (32'(u_bsch.g_bank[b].u_bank.u_rd_queue.count_q) <= RdDepth)
-          && (32'(u_bsch.g_bank[b].u_bank.u_rd_queue.wr_ptr_q) == (32'(u_bsch.g_bank[b].u_bank.u_rd_queue.rd_ptr_q)
-              + 32'(u_bsch.g_bank[b].u_bank.u_rd_queue.count_q)) % RdDepth);
-      for (int e = 0; e < WrDepth; e++) begin
-        logic [$clog2(WrDepth)-1:0] offset;
-        offset = $clog2(WrDepth)'(e) - u_bsch.g_bank[b].u_bank.wr_head_q;
-        bank_shape[b] = bank_shape[b] && (u_bsch.g_bank[b].u_bank.wr_valid_q[e]
-            == ({1'b0, offset} < u_bsch.g_bank[b].u_bank.wr_count_q));
-      end
-    end
-  end
-
-  logic shape;
-
   always_comb begin
-    shape = (bank_shape == '1) && (32'(u_bsch.stage_count_q) <= StageDepth)
-        && (u_bsch.stage_wr_q == 2'(u_bsch.stage_rd_q + u_bsch.stage_count_q));
-    for (int e = 0; e < StageDepth; e++) begin
-      logic [1:0] offset;
-      offset = 2'(e) - u_bsch.stage_rd_q;
-      shape = shape && (u_bsch.stage_valid_q[e] == ({1'b0, offset} < u_bsch.stage_count_q));
-    end
-    for (int l = 0; l < NumLanesF; l++) begin
-      shape = shape && ((u_bsch.skid_valid_q[l] == 2'b00) || (u_bsch.skid_valid_q[l] == 2'b11)
-          ? (u_bsch.skid_wr_q[l] == u_bsch.skid_rd_q[l])
-          : (u_bsch.skid_valid_q[l][u_bsch.skid_rd_q[l]] && (u_bsch.skid_wr_q[l] != u_bsch.skid_rd_q[l])));
-    end
-  end
-
-  logic [7:0] wr_marks;
-  logic       wr_fit;
-  logic [7:0] rd_marks;
-  logic       rd_fit;
-  logic       rd_stage_fit;
-
-  always_comb begin
-    wr_marks = '0;
-    wr_fit   = (bank_wr_fit == '1);
-    for (int e = 0; e < StageDepth; e++) begin
-      if (u_bsch.stage_valid_q[e] && u_bsch.stage_q[e].word.addr[MarkBit]) begin
-        wr_marks = wr_marks + 1'b1;
-        wr_fit = wr_fit && (BankIdxW'(u_bsch.stage_q[e].word.bank) == tw_bank_q)
-            && (u_bsch.stage_q[e].word.bank[BankW-1:BankIdxW] == '0)
-            && (u_bsch.stage_q[e].word.addr == tw_addr_q)
-            && (u_bsch.stage_q[e].word.data[CheckW-1:0] == tw_data_q);
-      end
-    end
-    for (int b = 0; b < NumBanksF; b++) begin
-      wr_marks = wr_marks + 8'(bank_wr_marks[b]);
-    end
-
+    shape_rd = (bank_rd_shape == '1);
     rd_marks = '0;
     rd_fit   = (bank_rd_fit == '1);
     for (int l = 0; l < NumLanesF; l++) begin
+      shape_rd = shape_rd && ((u_bsch.skid_valid_q[l] == 2'b00) || (u_bsch.skid_valid_q[l] == 2'b11)
+          ? (u_bsch.skid_wr_q[l] == u_bsch.skid_rd_q[l])
+          : (u_bsch.skid_valid_q[l][u_bsch.skid_rd_q[l]] && (u_bsch.skid_wr_q[l] != u_bsch.skid_rd_q[l])));
       for (int e = 0; e < 2; e++) begin
-        rd_fit = rd_fit && (!u_bsch.skid_valid_q[l][e]
-            || (u_bsch.skid_q[l][e].tag[TagMark] == u_bsch.skid_q[l][e].addr[MarkBit]));
+        shape_rd = shape_rd && (!u_bsch.skid_valid_q[l][e]
+            || ((u_bsch.skid_q[l][e].tag[TagMark] == u_bsch.skid_q[l][e].addr[MarkBit])
+                && (32'(u_bsch.skid_q[l][e].bank) < UsedBanksF)));
         if (u_bsch.skid_valid_q[l][e] && u_bsch.skid_q[l][e].addr[MarkBit]) begin
           rd_marks = rd_marks + 1'b1;
           rd_fit = rd_fit && (LaneIdxW'(l) == tr_lane_q)
               && (BankIdxW'(u_bsch.skid_q[l][e].bank) == tr_bank_q)
-              && (u_bsch.skid_q[l][e].bank[BankW-1:BankIdxW] == '0)
               && (u_bsch.skid_q[l][e].addr == tr_addr_q) && (u_bsch.skid_q[l][e].tag == tr_tag_q);
         end
       end
@@ -522,10 +571,27 @@ module pdl_bsch_formal
   logic help_wr;
   logic help_rd;
 
-  assign help_wr = wr_fit && (!tw_done_q || tw_seen_q) && (wr_marks == ((tw_seen_q && !tw_done_q) ? 8'd1 : 8'd0));
-  assign help_rd = rd_fit && rd_stage_fit && (!tr_issued_q || tr_seen_q) && (!tr_done_q || tr_issued_q)
-      && (rd_marks == ((tr_seen_q && !tr_issued_q) ? 8'd1 : 8'd0))
-      && (!tr_issued_q || tr_done_q || ((tr_age_q != '0) && (tr_age_q <= 3'(RspDelay))));
+  always_comb begin
+    logic [7:0] acc_marks;
+    logic       acc_fit;
+    acc_marks = '0;
+    acc_fit   = 1'b1;
+    for (int b = 0; b < NumBanksF; b++) begin
+      if (bank_wr_mark[b]) begin
+        acc_marks = acc_marks + 1'b1;
+        acc_fit = acc_fit && (BankIdxW'(b) == tw_bank_q) && (bank_req[b].addr == tw_addr_q)
+            && (u_bsch.pool_wdata[CheckW-1:0] == tw_data_q);
+      end
+    end
+    help_wr = wr_fit && acc_fit && (!tw_done_q || tw_seen_q) && (tw_seen_q || (tw_wait_q == '0))
+        && ((wr_marks + acc_marks) == ((tw_seen_q && !tw_done_q) ? 8'd1 : 8'd0))
+        && (32'(tw_bank_q) < UsedBanksF);
+    help_rd = shape_rd && rd_fit && rd_stage_fit && (!tr_issued_q || tr_seen_q)
+        && (tr_seen_q || (tr_wait_q == '0)) && (tr_issued_q || (tr_age_q == '0))
+        && (!tr_done_q || tr_issued_q) && (rd_marks == ((tr_seen_q && !tr_issued_q) ? 8'd1 : 8'd0))
+        && (!tr_issued_q || tr_done_q || ((tr_age_q != '0) && (tr_age_q <= 3'(RspDelay))))
+        && (32'(tr_bank_q) < UsedBanksF);
+  end
 
 `ifdef FORMAL
   // RESET IN THE FIRST CLOCK ONLY
@@ -578,8 +644,8 @@ module pdl_bsch_formal
   p_rsp_due :
   assert property (@(posedge clk_i) !rst_ni || prop_rsp_due);
 
-  h_shape :
-  assert property (@(posedge clk_i) !rst_ni || shape);
+  h_pool :
+  assert property (@(posedge clk_i) !rst_ni || shape_wr);
   h_wr :
   assert property (@(posedge clk_i) !rst_ni || help_wr);
   h_rd :
@@ -591,7 +657,7 @@ module pdl_bsch_formal
   c_rsp :
   cover property (@(posedge clk_i) rst_ni && (|rsp_mark) && (tr_wait_q > WaitW'(4)));
   c_drain :
-  cover property (@(posedge clk_i) rst_ni && u_bsch.g_bank[0].u_bank.drain_q);
+  cover property (@(posedge clk_i) rst_ni && u_bsch.u_pool.bank_drain_q[0] && u_bsch.u_pool.pool_drain_q);
 `else
   // CONCURRENT FORMS FOR SIMULATION
   // Assumptions are checked as assertions here, so a testbench that breaks
@@ -614,6 +680,13 @@ module pdl_bsch_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) env_keep_on);
   m_wr_rate :
   assert property (@(posedge clk_i) disable iff (!rst_ni) env_wr_rate);
+
+  a_help_pool :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shape_wr);
+  a_help_wr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) help_wr);
+  a_help_rd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) help_rd);
 
   a_wr_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

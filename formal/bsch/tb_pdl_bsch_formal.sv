@@ -13,7 +13,7 @@ module tb_pdl_bsch_formal;
   logic                                        rst_n;
   logic         [         1:0]                 wr_valid;
   pdl_bwr_t     [         1:0]                 wr;
-  logic                                        commit_pending;
+  logic         [         1:0]                 commit_pending;
   logic         [NumLanes-1:0]                 rd_valid;
   pdl_brd_req_t [NumLanes-1:0]                 rd;
   logic         [NumBanks-1:0]                 bank_on;
@@ -86,7 +86,7 @@ module tb_pdl_bsch_formal;
     end
 
     // Writes, within the credit, to banks that are on
-    wr_pct = (mode == 0) ? 90 : (mode == 1) ? 40 : 10;
+    wr_pct = (mode == 1) ? 40 : 90;
     words = 32'(wr_credit) / 2;
     mark_free = !wr_marked && !(wr_held[0] && wr[0].addr[MarkBit])
         && !(wr_held[1] && wr[1].addr[MarkBit]);
@@ -102,6 +102,7 @@ module tb_pdl_bsch_formal;
         wr_valid[k] = (words > 0) && bank_on[bank] && ($urandom % 100 < wr_pct);
         wr[k]       = '0;
         wr[k].bank  = BankW'(bank);
+        wr[k].ctx   = CtxW'($urandom % 2);
         wr[k].data  = {$urandom, $urandom, $urandom, $urandom};
         wr[k].addr  = pick_addr(mark_free && ($urandom % 60 == 0));
         if (wr_valid[k]) begin
@@ -119,8 +120,8 @@ module tb_pdl_bsch_formal;
     for (int l = 0; l < NumLanes; l++) begin
       if (!rd_held[l]) begin
         int unsigned bank;
-        bank          = $urandom % UsedBanks;
-        rd_valid[l]   = bank_on[bank] && ($urandom % 100 < 60);
+        bank          = ((mode == 2) && ($urandom % 4 != 0)) ? 0 : $urandom % UsedBanks;
+        rd_valid[l]   = bank_on[bank] && ($urandom % 100 < ((mode == 2) ? 95 : 60));
         rd[l]         = '0;
         rd[l].bank    = BankW'(bank);
         rd[l].addr    = pick_addr(mark_free && rd_valid[l] && ($urandom % 40 == 0));
@@ -130,7 +131,11 @@ module tb_pdl_bsch_formal;
       end
     end
 
-    if ($urandom % 100 < 5) commit_pending = !commit_pending;
+    if ($urandom % 100 < 5) begin
+      int unsigned ctx;
+      ctx = $urandom % 2;
+      commit_pending[ctx] = !commit_pending[ctx];
+    end
     for (int b = 0; b < NumBanks; b++) begin
       bank_rdata[b] = {$urandom, $urandom, $urandom, $urandom};
     end
@@ -143,7 +148,7 @@ module tb_pdl_bsch_formal;
     wr = '0;
     rd_valid = '0;
     rd = '0;
-    commit_pending = 1'b0;
+    commit_pending = '0;
     bank_on = '0;
     bank_rdata = '0;
     rst_n = 1'b0;

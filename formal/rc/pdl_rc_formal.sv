@@ -296,6 +296,214 @@ module pdl_rc_formal
     env_fill_time  = (fill_in_time == '1);
   end
 
+  // ORDER HELPERS
+  // Every entry in state Issued has exactly one token in the lookup pipeline
+  // or the bank write queue of its port, and every copy of a block's data
+  // (cache line, install buffer, refill queue, delivery register, write queue,
+  // reorder RAM, output queue) carries the x of the key it is held for.
+  localparam int unsigned Sets = 2;
+  localparam int unsigned Ways = 4;
+
+  pdl_rd_req_t [Ways-1:0][Sets-1:0]           tag_key;
+  logic        [Ways-1:0][Sets-1:0][TagW-1:0] tag_x;
+
+  for (genvar w = 0; w < Ways; w++) begin : g_tag_view
+    for (genvar s = 0; s < Sets; s++) begin : g_set
+      assign tag_key[w][s] = u_rc.g_bank[0].u_bank.g_tag[w].u_tag.g_array.mem_q[s];
+      assign tag_x[w][s]   = TagW'(tag_key[w][s].x);
+    end
+  end
+
+  logic order_bank;
+  logic order_bank_lines;
+  logic order_bank_tags;
+  logic order_bank_mshr;
+  logic order_bank_inst;
+  assign order_bank = order_bank_lines && order_bank_tags && order_bank_mshr && order_bank_inst;
+
+  always_comb begin
+    order_bank_tags = 1'b1;
+    order_bank_mshr = 1'b1;
+    order_bank_inst = 1'b1;
+    order_bank_lines = !u_rc.g_bank[0].u_bank.walking_q && !u_rc.g_bank[0].u_bank.l1_walk_q
+        && !u_rc.g_bank[0].u_bank.l2_walk_q;
+    for (int s = 0; s < Sets; s++) begin
+      for (int w = 0; w < Ways; w++) begin
+        order_bank_lines = order_bank_lines && !(u_rc.g_bank[0].u_bank.valid_q[s][w] && u_rc.g_bank[0].u_bank.pending_q[s][w])
+            && (!u_rc.g_bank[0].u_bank.valid_q[s][w]
+                || (TagW'(u_rc.g_bank[0].u_bank.u_data.g_array.mem_q[s*Ways+w])
+                    == TagW'(tag_x[w][s])));
+      end
+    end
+
+    // Tags read one clock before agree with the tags of valid ways
+    if (u_rc.g_bank[0].u_bank.l2_valid_q) begin
+      for (int w = 0; w < Ways; w++) begin
+        order_bank_tags = order_bank_tags && (!u_rc.g_bank[0].u_bank.valid_q[u_rc.g_bank[0].u_bank.l2_set_q][w]
+            || (u_rc.g_bank[0].u_bank.tag_rdata[w] == tag_key[w][u_rc.g_bank[0].u_bank.l2_set_q]));
+      end
+    end
+
+    // MSHRs against the locator model, the miss and refill queues and their ways
+    for (int m = 0; m < MshrsF; m++) begin
+      logic in_miss;
+      logic in_fill;
+      in_miss = 1'b0;
+      in_fill = 1'b0;
+      for (int j = 0; j < MshrsF; j++) begin
+        if ((32'((j + MshrsF - int'(u_rc.g_bank[0].u_bank.u_miss.rd_ptr_q)) % MshrsF)
+            < 32'(u_rc.g_bank[0].u_bank.u_miss.count_q))
+            && (MshrSelW'(u_rc.g_bank[0].u_bank.u_miss.mem_q[j].id) == MshrSelW'(m))) begin
+          in_miss = 1'b1;
+          order_bank_mshr = order_bank_mshr && (TagW'(u_rc.g_bank[0].u_bank.u_miss.mem_q[j].x)
+              == TagW'(u_rc.g_bank[0].u_bank.mshr_key_q[m].x));
+        end
+        if ((32'((j + MshrsF - int'(u_rc.g_bank[0].u_bank.u_fill.rd_ptr_q)) % MshrsF)
+            < 32'(u_rc.g_bank[0].u_bank.u_fill.count_q))
+            && (MshrSelW'(u_rc.g_bank[0].u_bank.u_fill.mem_q[j].id) == MshrSelW'(m))) begin
+          in_fill = 1'b1;
+          order_bank_mshr = order_bank_mshr && (TagW'(u_rc.g_bank[0].u_bank.u_fill.mem_q[j].samples[0])
+              == TagW'(u_rc.g_bank[0].u_bank.mshr_key_q[m].x));
+        end
+      end
+      order_bank_mshr = order_bank_mshr
+          && (!open_q[0][m] || (u_rc.g_bank[0].u_bank.mshr_valid_q[m] && u_rc.g_bank[0].u_bank.mshr_open_q[m]
+              && (open_tag_q[0][m] == TagW'(u_rc.g_bank[0].u_bank.mshr_key_q[m].x))))
+          && ((u_rc.g_bank[0].u_bank.mshr_valid_q[m] && u_rc.g_bank[0].u_bank.mshr_open_q[m])
+              == (in_miss != open_q[0][m]))
+          && (!in_miss || !open_q[0][m])
+          && (!in_fill || (u_rc.g_bank[0].u_bank.mshr_valid_q[m] && !u_rc.g_bank[0].u_bank.mshr_open_q[m]))
+          && (!u_rc.g_bank[0].u_bank.mshr_valid_q[m] || !u_rc.g_bank[0].u_bank.mshr_has_way_q[m]
+              || (u_rc.g_bank[0].u_bank.dlv_valid_q && (32'(u_rc.g_bank[0].u_bank.dlv_id_q) == m))
+              || (u_rc.g_bank[0].u_bank.pending_q[u_rc.g_bank[0].u_bank.mshr_set_q[m]][u_rc.g_bank[0].u_bank.mshr_way_q[m]]
+                  && (tag_key[u_rc.g_bank[0].u_bank.mshr_way_q[m]][u_rc.g_bank[0].u_bank.mshr_set_q[m]]
+                      == u_rc.g_bank[0].u_bank.mshr_key_q[m])));
+    end
+    if (u_rc.g_bank[0].u_bank.dlv_valid_q) begin
+      order_bank_mshr = order_bank_mshr && (32'(u_rc.g_bank[0].u_bank.dlv_id_q) < MshrsF)
+          && u_rc.g_bank[0].u_bank.mshr_valid_q[MshrSelW'(u_rc.g_bank[0].u_bank.dlv_id_q)]
+          && !u_rc.g_bank[0].u_bank.mshr_open_q[MshrSelW'(u_rc.g_bank[0].u_bank.dlv_id_q)]
+          && (TagW'(u_rc.g_bank[0].u_bank.dlv_data_q)
+              == TagW'(u_rc.g_bank[0].u_bank.mshr_key_q[MshrSelW'(u_rc.g_bank[0].u_bank.dlv_id_q)].x));
+    end
+
+    // Install buffer
+    for (int k = 0; k < 4; k++) begin
+      if (u_rc.g_bank[0].u_bank.inst_valid_q[k]) begin
+        order_bank_inst = order_bank_inst && ((k == 0) || u_rc.g_bank[0].u_bank.inst_valid_q[k-1])
+            && u_rc.g_bank[0].u_bank.pending_q[u_rc.g_bank[0].u_bank.inst_q[k].set][u_rc.g_bank[0].u_bank.inst_q[k].way]
+            && (TagW'(u_rc.g_bank[0].u_bank.inst_q[k].data)
+                == TagW'(tag_x[u_rc.g_bank[0].u_bank.inst_q[k].way][u_rc.g_bank[0].u_bank.inst_q[k].set]));
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPortsF; p++) begin : g_port_order
+    localparam int unsigned RobIdxW = $clog2(RobDepthF);
+
+    logic order_port;
+
+    always_comb begin
+      logic [RobDepthF-1:0][2:0] tokens;
+      logic [3:0] credit;
+      logic [CountW:0] ahead;
+      order_port = 1'b1;
+      credit = '0;
+
+      // Pipeline tokens
+      for (int i = 0; i < RobDepthF; i++) begin
+        tokens[i] = '0;
+      end
+      if (u_rc.g_bank[0].u_bank.l1_valid_q && (32'(u_rc.g_bank[0].u_bank.l1_port_q) == p)) begin
+        tokens[u_rc.g_bank[0].u_bank.l1_idx_q] += 1'b1;
+        credit += 1'b1;
+        order_port = order_port && (u_rc.g_bank[0].u_bank.l1_key_q == u_rc.g_port[p].u_ingress.key_q[u_rc.g_bank[0].u_bank.l1_idx_q]);
+      end
+      if (u_rc.g_bank[0].u_bank.l2_valid_q && (32'(u_rc.g_bank[0].u_bank.l2_port_q) == p)) begin
+        tokens[u_rc.g_bank[0].u_bank.l2_idx_q] += 1'b1;
+        credit += 1'b1;
+        order_port = order_port && (u_rc.g_bank[0].u_bank.l2_key_q == u_rc.g_port[p].u_ingress.key_q[u_rc.g_bank[0].u_bank.l2_idx_q]);
+      end
+      if (u_rc.g_bank[0].u_bank.l3_valid_q && (32'(u_rc.g_bank[0].u_bank.l3_port_q) == p)) begin
+        tokens[u_rc.g_bank[0].u_bank.l3_idx_q] += 1'b1;
+        if (u_rc.g_bank[0].u_bank.l3_hit_q) begin
+          credit += 1'b1;
+          order_port = order_port && (TagW'(u_rc.g_bank[0].u_bank.u_data.g_array.mem_q[u_rc.g_bank[0].u_bank.l3_addr_q])
+              == TagW'(u_rc.g_port[p].u_ingress.key_q[u_rc.g_bank[0].u_bank.l3_idx_q].x));
+        end
+      end
+      if (u_rc.g_bank[0].u_bank.l4_valid_q && (32'(u_rc.g_bank[0].u_bank.l4_port_q) == p)) begin
+        tokens[u_rc.g_bank[0].u_bank.l4_idx_q] += 1'b1;
+        credit += 1'b1;
+        order_port = order_port && (TagW'(u_rc.g_bank[0].u_bank.data_rdata)
+            == TagW'(u_rc.g_port[p].u_ingress.key_q[u_rc.g_bank[0].u_bank.l4_idx_q].x));
+      end
+      for (int j = 0; j < 4; j++) begin
+        if (32'((j + 4 - int'(u_rc.g_bank[0].u_bank.g_queue[p].u_queue.rd_ptr_q)) % 4)
+            < 32'(u_rc.g_bank[0].u_bank.g_queue[p].u_queue.count_q)) begin
+          tokens[u_rc.g_bank[0].u_bank.g_queue[p].u_queue.mem_q[j].idx] += 1'b1;
+          credit += 1'b1;
+          order_port = order_port && (TagW'(u_rc.g_bank[0].u_bank.g_queue[p].u_queue.mem_q[j].data)
+              == TagW'(u_rc.g_port[p].u_ingress.key_q[u_rc.g_bank[0].u_bank.g_queue[p].u_queue.mem_q[j].idx].x));
+        end
+      end
+      order_port = order_port && (credit == 4'(u_rc.g_bank[0].u_bank.credit_q[p]))
+          && (u_rc.g_bank[0].u_bank.g_queue[p].u_queue.wr_ptr_q == 2'(u_rc.g_bank[0].u_bank.g_queue[p].u_queue.rd_ptr_q
+              + u_rc.g_bank[0].u_bank.g_queue[p].u_queue.count_q));
+
+      // Entry states, keys and data
+      for (int i = 0; i < RobDepthF; i++) begin
+        order_port = order_port
+            && (tokens[i] == ((u_rc.g_port[p].u_ingress.state_q[i] == 3'd1) ? 3'd1 : 3'd0))
+            && ((u_rc.g_port[p].u_ingress.state_q[i] == 3'd0) || !u_rc.g_port[p].u_ingress.err_q[i])
+            && ((u_rc.g_port[p].u_ingress.state_q[i] != 3'd5)
+                || (TagW'(u_rc.g_port[p].u_ingress.u_data.g_array.mem_q[i])
+                    == TagW'(u_rc.g_port[p].u_ingress.key_q[i].x)))
+            && ((u_rc.g_port[p].u_ingress.state_q[i] != 3'd2)
+                || ((32'(u_rc.g_port[p].u_ingress.mshr_q[i]) < MshrsF)
+                    && u_rc.g_bank[0].u_bank.mshr_valid_q[MshrSelW'(u_rc.g_port[p].u_ingress.mshr_q[i])]
+                    && (u_rc.g_bank[0].u_bank.mshr_key_q[MshrSelW'(u_rc.g_port[p].u_ingress.mshr_q[i])]
+                        == u_rc.g_port[p].u_ingress.key_q[i])));
+      end
+
+      // Shadow order: output queue, the move stage, then the reorder window
+      for (int j = 0; j < 4; j++) begin
+        if (32'(j) < 32'(u_rc.g_port[p].u_ingress.out_count)) begin
+          order_port = order_port && !u_rc.g_port[p].u_ingress.u_out.mem_q[2'(u_rc.g_port[p].u_ingress.u_out.rd_ptr_q + 2'(j))].err
+              && (TagW'(u_rc.g_port[p].u_ingress.u_out.mem_q[2'(u_rc.g_port[p].u_ingress.u_out.rd_ptr_q + 2'(j))].samples[0])
+                  == shadow_q[p][j]);
+        end
+      end
+      order_port = order_port && (u_rc.g_port[p].u_ingress.u_out.wr_ptr_q
+          == 2'(u_rc.g_port[p].u_ingress.u_out.rd_ptr_q + u_rc.g_port[p].u_ingress.u_out.count_q));
+      ahead = (CountW + 1)'(u_rc.g_port[p].u_ingress.out_count);
+      if (u_rc.g_port[p].u_ingress.move_q) begin
+        order_port = order_port && !u_rc.g_port[p].u_ingress.move_err_q
+            && (TagW'(u_rc.g_port[p].u_ingress.move_bypass_q ? u_rc.g_port[p].u_ingress.bypass_data_q
+                : u_rc.g_port[p].u_ingress.rd_data) == shadow_q[p][ahead]);
+        ahead = ahead + 1'b1;
+      end
+      for (int k = 0; k < RobDepthF; k++) begin
+        if (32'(k) < 32'(u_rc.g_port[p].u_ingress.count_q)) begin
+          order_port = order_port && (TagW'(u_rc.g_port[p].u_ingress.key_q[RobIdxW'(u_rc.g_port[p].u_ingress.head_q + RobIdxW'(k))].x)
+              == shadow_q[p][ahead + (CountW + 1)'(k)]);
+        end
+      end
+    end
+
+    h_order_port :
+    assert property (@(posedge clk_i) !rst_ni || order_port);
+  end
+
+  h_order_lines :
+  assert property (@(posedge clk_i) !rst_ni || order_bank_lines);
+  h_order_tags :
+  assert property (@(posedge clk_i) !rst_ni || order_bank_tags);
+  h_order_mshr :
+  assert property (@(posedge clk_i) !rst_ni || order_bank_mshr);
+  h_order_inst :
+  assert property (@(posedge clk_i) !rst_ni || order_bank_inst);
+
 `ifdef FORMAL
   // RESET IN THE FIRST CLOCK ONLY
   logic init_q = 1'b1;

@@ -40,7 +40,7 @@ mutants:
 
 # FORMAL PROOFS AT SMALL SIZES
 formal:
-	$(MAKE) -C formal all JOBS=$(JOBS)
+	$(MAKE) -C formal -j $(JOBS) all
 
 # PROTOCOL MODELS (outside CI)
 model:

@@ -1,8 +1,5 @@
-# Formal proofs at small sizes, and simulation runs of the same properties.
-
 ROOT      ?= $(abspath ..)
 BUILD_DIR ?= $(ROOT)/build/formal
-JOBS      ?= 2
 SBY       ?= sby
 VERILATOR ?= verilator
 
@@ -41,11 +38,14 @@ $(addprefix rc-,$(RC_TASKS) $(RC_OPEN)): rc-%:
 	mkdir -p $(BUILD_DIR)
 	cd rc && $(SBY) -f -d $(BUILD_DIR)/rc_$* rc.sby $*
 
+# The simulation builds compile on one job each, because make -j runs two
+# targets at once.
+
 # The harness shrinks the MSHR count below the range of the package's MSHR id,
 # so width warnings are off here. The unit itself is linted at both builds.
 $(BUILD_DIR)/rc_sim/Vtb_pdl_rc_formal: $(RC_RTL) $(RC_TB)
 	mkdir -p $(BUILD_DIR)/rc_sim
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
+	$(VERILATOR) --binary --timing --assert -j 1 --timescale 1ns/1ps \
 	  -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND --x-initial unique --x-assign unique -CFLAGS -O1 \
 	  --top-module tb_pdl_rc_formal --Mdir $(BUILD_DIR)/rc_sim $(RC_RTL) $(RC_TB) \
 	  > $(BUILD_DIR)/rc_sim.build.log 2>&1 || { tail -40 $(BUILD_DIR)/rc_sim.build.log; exit 1; }
@@ -73,7 +73,7 @@ $(addprefix bsch-,$(BSCH_TASKS) $(BSCH_OPEN)): bsch-%:
 
 $(BUILD_DIR)/bsch_sim/Vtb_pdl_bsch_formal: $(BSCH_RTL) $(BSCH_TB)
 	mkdir -p $(BUILD_DIR)/bsch_sim
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
+	$(VERILATOR) --binary --timing --assert -j 1 --timescale 1ns/1ps \
 	  -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND --x-initial unique --x-assign unique -CFLAGS -O1 \
 	  --top-module tb_pdl_bsch_formal --Mdir $(BUILD_DIR)/bsch_sim $(BSCH_RTL) $(BSCH_TB) \
 	  > $(BUILD_DIR)/bsch_sim.build.log 2>&1 || { tail -40 $(BUILD_DIR)/bsch_sim.build.log; exit 1; }

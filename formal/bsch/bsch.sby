@@ -14,15 +14,16 @@ safe_wr: depth 2
 safe_rd: mode prove
 safe_rd: depth 2
 bound_wr: mode prove
+bound_wr: depth 2
 bound_rd: mode prove
 cover: mode cover
-cover: depth 40
+cover: depth 30
 
 [engines]
 safe_pool: smtbmc yices
 safe_wr: smtbmc yices
 safe_rd: smtbmc yices
-bound_wr: abc pdr
+bound_wr: smtbmc yices
 bound_rd: abc pdr
 cover: smtbmc yices
 
@@ -34,14 +35,14 @@ bound_wr: read_slang -D SYNTHESIS -D FORMAL --top pdl_bsch_formal pdl_pkg.sv pdl
 bound_rd: read_slang -D SYNTHESIS -D FORMAL -D PDL_BSCH_WR_RATE --top pdl_bsch_formal pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_bsch_arb.sv pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv pdl_bsch_formal.sv
 cover: read_slang -D SYNTHESIS -D FORMAL -D PDL_BSCH_WR_RATE --top pdl_bsch_formal pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_bsch_arb.sv pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv pdl_bsch_formal.sv
 prep -top pdl_bsch_formal
-safe_pool: chformal -assert -remove pdl_bsch_formal/p_* pdl_bsch_formal/h_rd pdl_bsch_formal/h_wr
-safe_wr: chformal -assert -remove pdl_bsch_formal/p_wr_bound pdl_bsch_formal/p_rd_* pdl_bsch_formal/p_rsp_* pdl_bsch_formal/h_rd
+safe_pool: chformal -assert -remove pdl_bsch_formal/p_* pdl_bsch_formal/h_rd pdl_bsch_formal/h_wr pdl_bsch_formal/h_rank_wr
+safe_wr: chformal -assert -remove pdl_bsch_formal/p_wr_bound pdl_bsch_formal/p_rd_* pdl_bsch_formal/p_rsp_* pdl_bsch_formal/h_rd pdl_bsch_formal/h_rank_wr
 safe_wr: chformal -assert2assume pdl_bsch_formal/h_pool
-safe_rd: chformal -assert -remove pdl_bsch_formal/p_wr_* pdl_bsch_formal/p_rd_bound pdl_bsch_formal/h_wr
+safe_rd: chformal -assert -remove pdl_bsch_formal/p_wr_* pdl_bsch_formal/p_rd_bound pdl_bsch_formal/h_wr pdl_bsch_formal/h_rank_wr
 safe_rd: chformal -assert2assume pdl_bsch_formal/h_pool
 bound_wr: chformal -assert -remove pdl_bsch_formal/p_rd_* pdl_bsch_formal/p_rsp_* pdl_bsch_formal/h_rd
 bound_wr: chformal -assert2assume pdl_bsch_formal/h_pool pdl_bsch_formal/h_wr pdl_bsch_formal/p_wr_once pdl_bsch_formal/p_wr_place
-bound_rd: chformal -assert -remove pdl_bsch_formal/p_wr_* pdl_bsch_formal/h_wr
+bound_rd: chformal -assert -remove pdl_bsch_formal/p_wr_* pdl_bsch_formal/h_wr pdl_bsch_formal/h_rank_wr
 bound_rd: chformal -assert2assume pdl_bsch_formal/h_pool pdl_bsch_formal/h_rd pdl_bsch_formal/p_rd_once pdl_bsch_formal/p_rd_place pdl_bsch_formal/p_rsp_*
 
 [files]

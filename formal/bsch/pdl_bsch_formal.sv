@@ -385,6 +385,7 @@ module pdl_bsch_formal
   localparam int unsigned StagePtrW = $clog2(StageDepthF);
 
   // Staging and pool
+  logic [StageDepthF-1:0] stage_in;  // entries between the read and write pointers
   logic       shape_wr;
   logic [7:0] wr_marks;
   logic       wr_fit;
@@ -393,7 +394,6 @@ module pdl_bsch_formal
   assign tw_age = (tw_wait_q >= WaitW'(AgeLimitF)) ? AgeW'(AgeLimitF) : AgeW'(tw_wait_q);
 
   always_comb begin
-    logic [StageDepthF-1:0] stage_in;
     logic [AgeW-1:0] stage_old;  // oldest age in the staging queue
     logic [NumBanksF-1:0][7:0] held;
 
@@ -521,6 +521,15 @@ module pdl_bsch_formal
 
   always_comb begin
     shape_rd = (bank_rd_shape == '1);
+
+    // One bank access per read lane and clock
+    for (int l = 0; l < NumLanesF; l++) begin
+      logic [NumBanksF-1:0] lane_reads;
+      for (int b = 0; b < NumBanksF; b++) begin
+        lane_reads[b] = bank_rd[b] && (LaneIdxW'(u_bsch.acc_lane[b]) == LaneIdxW'(l));
+      end
+      shape_rd = shape_rd && ((lane_reads & (lane_reads - 1'b1)) == '0);
+    end
     rd_marks = '0;
     rd_fit   = (bank_rd_fit == '1);
     for (int l = 0; l < NumLanesF; l++) begin
@@ -568,6 +577,44 @@ module pdl_bsch_formal
     end
   end
 
+  // Progress measure of the tracked write. In staging its offset falls by one
+  // a clock, except for one clock while the pool is full. Once it is old, an
+  // entry ahead of it or the write itself is issued every clock.
+  logic rank_wr;
+
+  always_comb begin
+    rank_wr = 1'b1;
+    for (int e = 0; e < StageDepthF; e++) begin
+      logic [StagePtrW-1:0] offset;
+      offset = StagePtrW'(e) - u_bsch.stage_rd_q;
+      if (stage_in[e] && u_bsch.stage_q[e].word.addr[MarkBit]) begin
+        rank_wr = rank_wr && (32'(tw_wait_q) + 32'(offset)
+            + 32'(32'(u_bsch.u_pool.count_q) == PoolDepthF) <= StageDepthF);
+      end
+    end
+    for (int e = 0; e < PoolDepthF; e++) begin
+      if (u_bsch.u_pool.valid_q[e] && u_bsch.u_pool.addr_q[e][MarkBit]) begin
+        rank_wr = rank_wr && (32'(tw_wait_q) + 32'($countones(u_bsch.u_pool.ahead_q[e] & u_bsch.u_pool.valid_q))
+            <= AgeLimitF + PoolDepthF - 1);
+      end
+    end
+    if (bank_wr_mark != '0) begin
+      rank_wr = rank_wr && (32'(tw_wait_q) <= AgeLimitF + PoolDepthF);
+    end
+
+    // Every bank that holds a write stays on
+    for (int b = 0; b < UsedBanksF; b++) begin
+      if (u_bsch.u_pool.bank_count_q[b] != '0) begin
+        rank_wr = rank_wr && keep_on_q[b];
+      end
+    end
+    for (int e = 0; e < StageDepthF; e++) begin
+      if (stage_in[e]) begin
+        rank_wr = rank_wr && keep_on_q[BankIdxW'(u_bsch.stage_q[e].word.bank)];
+      end
+    end
+  end
+
   logic help_wr;
   logic help_rd;
 
@@ -583,11 +630,12 @@ module pdl_bsch_formal
             && (u_bsch.pool_wdata[CheckW-1:0] == tw_data_q);
       end
     end
-    help_wr = wr_fit && acc_fit && (!tw_done_q || tw_seen_q) && (tw_seen_q || (tw_wait_q == '0))
+    help_wr = wr_fit && acc_fit && (!tw_seen_q || tw_done_q || keep_on_q[tw_bank_q]) && ((bank_wr & ~((NumBanksF)'((1 << UsedBanksF) - 1))) == '0) && (!tw_done_q || tw_seen_q) && (tw_seen_q || (tw_wait_q == '0))
         && ((wr_marks + acc_marks) == ((tw_seen_q && !tw_done_q) ? 8'd1 : 8'd0))
         && (32'(tw_bank_q) < UsedBanksF);
     help_rd = shape_rd && rd_fit && rd_stage_fit && (!tr_issued_q || tr_seen_q)
         && (tr_seen_q || (tr_wait_q == '0)) && (tr_issued_q || (tr_age_q == '0))
+        && (!tr_seen_q || tr_issued_q || keep_on_q[tr_bank_q])
         && (!tr_done_q || tr_issued_q) && (rd_marks == ((tr_seen_q && !tr_issued_q) ? 8'd1 : 8'd0))
         && (!tr_issued_q || tr_done_q || ((tr_age_q != '0) && (tr_age_q <= 3'(RspDelay))))
         && (32'(tr_bank_q) < UsedBanksF);
@@ -650,6 +698,8 @@ module pdl_bsch_formal
   assert property (@(posedge clk_i) !rst_ni || help_wr);
   h_rd :
   assert property (@(posedge clk_i) !rst_ni || help_rd);
+  h_rank_wr :
+  assert property (@(posedge clk_i) !rst_ni || rank_wr);
 
   // COVER
   c_wr_done :
@@ -687,6 +737,8 @@ module pdl_bsch_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) help_wr);
   a_help_rd :
   assert property (@(posedge clk_i) disable iff (!rst_ni) help_rd);
+  a_rank_wr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rank_wr);
 
   a_wr_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -319,6 +319,8 @@ module pdl_rc_formal
   logic order_bank_tags;
   logic order_bank_mshr;
   logic order_bank_inst;
+  logic [1:0] misses;  // MSHRs waiting in the miss queue
+  logic [1:0] fills;  // MSHRs waiting in the refill queue
   assign order_bank = order_bank_lines && order_bank_tags && order_bank_mshr && order_bank_inst;
 
   always_comb begin
@@ -345,11 +347,15 @@ module pdl_rc_formal
     end
 
     // MSHRs against the locator model, the miss and refill queues and their ways
+    misses = '0;
+    fills  = '0;
     for (int m = 0; m < MshrsF; m++) begin
       logic in_miss;
       logic in_fill;
+      logic in_dlv;
       in_miss = 1'b0;
       in_fill = 1'b0;
+      in_dlv  = u_rc.g_bank[0].u_bank.dlv_valid_q && (32'(u_rc.g_bank[0].u_bank.dlv_id_q) == m);
       for (int j = 0; j < MshrsF; j++) begin
         if ((32'((j + MshrsF - int'(u_rc.g_bank[0].u_bank.u_miss.rd_ptr_q)) % MshrsF)
             < 32'(u_rc.g_bank[0].u_bank.u_miss.count_q))
@@ -366,7 +372,11 @@ module pdl_rc_formal
               == TagW'(u_rc.g_bank[0].u_bank.mshr_key_q[m].x));
         end
       end
+      misses = misses + 2'(in_miss);
+      fills  = fills + 2'(in_fill);
       order_bank_mshr = order_bank_mshr
+          && ((u_rc.g_bank[0].u_bank.mshr_valid_q[m] && !u_rc.g_bank[0].u_bank.mshr_open_q[m])
+              == (in_fill || in_dlv)) && !(in_fill && in_dlv)
           && (!open_q[0][m] || (u_rc.g_bank[0].u_bank.mshr_valid_q[m] && u_rc.g_bank[0].u_bank.mshr_open_q[m]
               && (open_tag_q[0][m] == TagW'(u_rc.g_bank[0].u_bank.mshr_key_q[m].x))))
           && ((u_rc.g_bank[0].u_bank.mshr_valid_q[m] && u_rc.g_bank[0].u_bank.mshr_open_q[m])
@@ -379,6 +389,15 @@ module pdl_rc_formal
                   && (tag_key[u_rc.g_bank[0].u_bank.mshr_way_q[m]][u_rc.g_bank[0].u_bank.mshr_set_q[m]]
                       == u_rc.g_bank[0].u_bank.mshr_key_q[m])));
     end
+    order_bank_mshr = order_bank_mshr
+        && (32'(misses) == 32'(u_rc.g_bank[0].u_bank.u_miss.count_q))
+        && (32'(fills) == 32'(u_rc.g_bank[0].u_bank.u_fill.count_q))
+        && (32'(u_rc.g_bank[0].u_bank.u_miss.count_q) <= MshrsF)
+        && (32'(u_rc.g_bank[0].u_bank.u_miss.wr_ptr_q) == (32'(u_rc.g_bank[0].u_bank.u_miss.rd_ptr_q)
+            + 32'(u_rc.g_bank[0].u_bank.u_miss.count_q)) % MshrsF)
+        && (32'(u_rc.g_bank[0].u_bank.u_fill.count_q) <= MshrsF)
+        && (32'(u_rc.g_bank[0].u_bank.u_fill.wr_ptr_q) == (32'(u_rc.g_bank[0].u_bank.u_fill.rd_ptr_q)
+            + 32'(u_rc.g_bank[0].u_bank.u_fill.count_q)) % MshrsF);
     if (u_rc.g_bank[0].u_bank.dlv_valid_q) begin
       order_bank_mshr = order_bank_mshr && (32'(u_rc.g_bank[0].u_bank.dlv_id_q) < MshrsF)
           && u_rc.g_bank[0].u_bank.mshr_valid_q[MshrSelW'(u_rc.g_bank[0].u_bank.dlv_id_q)]
@@ -387,7 +406,31 @@ module pdl_rc_formal
               == TagW'(u_rc.g_bank[0].u_bank.mshr_key_q[MshrSelW'(u_rc.g_bank[0].u_bank.dlv_id_q)].x));
     end
 
-    // Install buffer
+    // Install buffer, one entry per pending line, apart from the lines of
+    // MSHRs whose refill has not been loaded
+    for (int k = 0; k < 4; k++) begin
+      for (int j = 0; j < 4; j++) begin
+        if ((j > k) && u_rc.g_bank[0].u_bank.inst_valid_q[k] && u_rc.g_bank[0].u_bank.inst_valid_q[j]) begin
+          order_bank_inst = order_bank_inst
+              && ({u_rc.g_bank[0].u_bank.inst_q[k].set, u_rc.g_bank[0].u_bank.inst_q[k].way}
+                  != {u_rc.g_bank[0].u_bank.inst_q[j].set, u_rc.g_bank[0].u_bank.inst_q[j].way});
+        end
+      end
+      for (int m = 0; m < MshrsF; m++) begin
+        if (u_rc.g_bank[0].u_bank.inst_valid_q[k] && u_rc.g_bank[0].u_bank.mshr_valid_q[m]
+            && u_rc.g_bank[0].u_bank.mshr_has_way_q[m]
+            && !(u_rc.g_bank[0].u_bank.dlv_valid_q && (32'(u_rc.g_bank[0].u_bank.dlv_id_q) == m))) begin
+          order_bank_inst = order_bank_inst
+              && ({u_rc.g_bank[0].u_bank.inst_q[k].set, u_rc.g_bank[0].u_bank.inst_q[k].way}
+                  != {u_rc.g_bank[0].u_bank.mshr_set_q[m], u_rc.g_bank[0].u_bank.mshr_way_q[m]});
+        end
+      end
+    end
+    if (u_rc.g_bank[0].u_bank.mshr_valid_q == 2'b11 && u_rc.g_bank[0].u_bank.mshr_has_way_q == 2'b11) begin
+      order_bank_inst = order_bank_inst
+          && ({u_rc.g_bank[0].u_bank.mshr_set_q[0], u_rc.g_bank[0].u_bank.mshr_way_q[0]}
+              != {u_rc.g_bank[0].u_bank.mshr_set_q[1], u_rc.g_bank[0].u_bank.mshr_way_q[1]});
+    end
     for (int k = 0; k < 4; k++) begin
       if (u_rc.g_bank[0].u_bank.inst_valid_q[k]) begin
         order_bank_inst = order_bank_inst && ((k == 0) || u_rc.g_bank[0].u_bank.inst_valid_q[k-1])
@@ -402,12 +445,21 @@ module pdl_rc_formal
     localparam int unsigned RobIdxW = $clog2(RobDepthF);
 
     logic order_port;
+    logic order_key;  // pipeline keys and data
+    logic order_credit;
+    logic order_entry;
+    logic order_shadow;
+
+    assign order_port = order_key && order_credit && order_entry && order_shadow;
 
     always_comb begin
       logic [RobDepthF-1:0][2:0] tokens;
       logic [3:0] credit;
       logic [CountW:0] ahead;
-      order_port = 1'b1;
+      order_key = 1'b1;
+      order_credit = 1'b1;
+      order_entry = 1'b1;
+      order_shadow = 1'b1;
       credit = '0;
 
       // Pipeline tokens
@@ -417,25 +469,25 @@ module pdl_rc_formal
       if (u_rc.g_bank[0].u_bank.l1_valid_q && (32'(u_rc.g_bank[0].u_bank.l1_port_q) == p)) begin
         tokens[u_rc.g_bank[0].u_bank.l1_idx_q] += 1'b1;
         credit += 1'b1;
-        order_port = order_port && (u_rc.g_bank[0].u_bank.l1_key_q == u_rc.g_port[p].u_ingress.key_q[u_rc.g_bank[0].u_bank.l1_idx_q]);
+        order_key = order_key && (u_rc.g_bank[0].u_bank.l1_key_q == u_rc.g_port[p].u_ingress.key_q[u_rc.g_bank[0].u_bank.l1_idx_q]);
       end
       if (u_rc.g_bank[0].u_bank.l2_valid_q && (32'(u_rc.g_bank[0].u_bank.l2_port_q) == p)) begin
         tokens[u_rc.g_bank[0].u_bank.l2_idx_q] += 1'b1;
         credit += 1'b1;
-        order_port = order_port && (u_rc.g_bank[0].u_bank.l2_key_q == u_rc.g_port[p].u_ingress.key_q[u_rc.g_bank[0].u_bank.l2_idx_q]);
+        order_key = order_key && (u_rc.g_bank[0].u_bank.l2_key_q == u_rc.g_port[p].u_ingress.key_q[u_rc.g_bank[0].u_bank.l2_idx_q]);
       end
       if (u_rc.g_bank[0].u_bank.l3_valid_q && (32'(u_rc.g_bank[0].u_bank.l3_port_q) == p)) begin
         tokens[u_rc.g_bank[0].u_bank.l3_idx_q] += 1'b1;
         if (u_rc.g_bank[0].u_bank.l3_hit_q) begin
           credit += 1'b1;
-          order_port = order_port && (TagW'(u_rc.g_bank[0].u_bank.u_data.g_array.mem_q[u_rc.g_bank[0].u_bank.l3_addr_q])
+          order_key = order_key && (TagW'(u_rc.g_bank[0].u_bank.u_data.g_array.mem_q[u_rc.g_bank[0].u_bank.l3_addr_q])
               == TagW'(u_rc.g_port[p].u_ingress.key_q[u_rc.g_bank[0].u_bank.l3_idx_q].x));
         end
       end
       if (u_rc.g_bank[0].u_bank.l4_valid_q && (32'(u_rc.g_bank[0].u_bank.l4_port_q) == p)) begin
         tokens[u_rc.g_bank[0].u_bank.l4_idx_q] += 1'b1;
         credit += 1'b1;
-        order_port = order_port && (TagW'(u_rc.g_bank[0].u_bank.data_rdata)
+        order_key = order_key && (TagW'(u_rc.g_bank[0].u_bank.data_rdata)
             == TagW'(u_rc.g_port[p].u_ingress.key_q[u_rc.g_bank[0].u_bank.l4_idx_q].x));
       end
       for (int j = 0; j < 4; j++) begin
@@ -443,17 +495,17 @@ module pdl_rc_formal
             < 32'(u_rc.g_bank[0].u_bank.g_queue[p].u_queue.count_q)) begin
           tokens[u_rc.g_bank[0].u_bank.g_queue[p].u_queue.mem_q[j].idx] += 1'b1;
           credit += 1'b1;
-          order_port = order_port && (TagW'(u_rc.g_bank[0].u_bank.g_queue[p].u_queue.mem_q[j].data)
+          order_key = order_key && (TagW'(u_rc.g_bank[0].u_bank.g_queue[p].u_queue.mem_q[j].data)
               == TagW'(u_rc.g_port[p].u_ingress.key_q[u_rc.g_bank[0].u_bank.g_queue[p].u_queue.mem_q[j].idx].x));
         end
       end
-      order_port = order_port && (credit == 4'(u_rc.g_bank[0].u_bank.credit_q[p]))
+      order_credit = order_credit && (credit == 4'(u_rc.g_bank[0].u_bank.credit_q[p]))
           && (u_rc.g_bank[0].u_bank.g_queue[p].u_queue.wr_ptr_q == 2'(u_rc.g_bank[0].u_bank.g_queue[p].u_queue.rd_ptr_q
               + u_rc.g_bank[0].u_bank.g_queue[p].u_queue.count_q));
 
       // Entry states, keys and data
       for (int i = 0; i < RobDepthF; i++) begin
-        order_port = order_port
+        order_entry = order_entry
             && (tokens[i] == ((u_rc.g_port[p].u_ingress.state_q[i] == 3'd1) ? 3'd1 : 3'd0))
             && ((u_rc.g_port[p].u_ingress.state_q[i] == 3'd0) || !u_rc.g_port[p].u_ingress.err_q[i])
             && ((u_rc.g_port[p].u_ingress.state_q[i] != 3'd5)
@@ -469,23 +521,23 @@ module pdl_rc_formal
       // Shadow order: output queue, the move stage, then the reorder window
       for (int j = 0; j < 4; j++) begin
         if (32'(j) < 32'(u_rc.g_port[p].u_ingress.out_count)) begin
-          order_port = order_port && !u_rc.g_port[p].u_ingress.u_out.mem_q[2'(u_rc.g_port[p].u_ingress.u_out.rd_ptr_q + 2'(j))].err
+          order_shadow = order_shadow && !u_rc.g_port[p].u_ingress.u_out.mem_q[2'(u_rc.g_port[p].u_ingress.u_out.rd_ptr_q + 2'(j))].err
               && (TagW'(u_rc.g_port[p].u_ingress.u_out.mem_q[2'(u_rc.g_port[p].u_ingress.u_out.rd_ptr_q + 2'(j))].samples[0])
                   == shadow_q[p][j]);
         end
       end
-      order_port = order_port && (u_rc.g_port[p].u_ingress.u_out.wr_ptr_q
+      order_shadow = order_shadow && (u_rc.g_port[p].u_ingress.u_out.wr_ptr_q
           == 2'(u_rc.g_port[p].u_ingress.u_out.rd_ptr_q + u_rc.g_port[p].u_ingress.u_out.count_q));
       ahead = (CountW + 1)'(u_rc.g_port[p].u_ingress.out_count);
       if (u_rc.g_port[p].u_ingress.move_q) begin
-        order_port = order_port && !u_rc.g_port[p].u_ingress.move_err_q
+        order_shadow = order_shadow && !u_rc.g_port[p].u_ingress.move_err_q
             && (TagW'(u_rc.g_port[p].u_ingress.move_bypass_q ? u_rc.g_port[p].u_ingress.bypass_data_q
                 : u_rc.g_port[p].u_ingress.rd_data) == shadow_q[p][ahead]);
         ahead = ahead + 1'b1;
       end
       for (int k = 0; k < RobDepthF; k++) begin
         if (32'(k) < 32'(u_rc.g_port[p].u_ingress.count_q)) begin
-          order_port = order_port && (TagW'(u_rc.g_port[p].u_ingress.key_q[RobIdxW'(u_rc.g_port[p].u_ingress.head_q + RobIdxW'(k))].x)
+          order_shadow = order_shadow && (TagW'(u_rc.g_port[p].u_ingress.key_q[RobIdxW'(u_rc.g_port[p].u_ingress.head_q + RobIdxW'(k))].x)
               == shadow_q[p][ahead + (CountW + 1)'(k)]);
         end
       end

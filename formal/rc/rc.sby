@@ -13,7 +13,7 @@ prove_limit: timeout 600
 prove_order: mode prove
 prove_order: timeout 3600
 kind_order: mode prove
-kind_order: depth 12
+kind_order: depth 4
 kind_order: timeout 3600
 prove_progress: mode prove
 prove_progress: timeout 3600
@@ -35,7 +35,7 @@ read_slang -D SYNTHESIS -D FORMAL --top pdl_rc_formal pdl_pkg.sv pdl_fifo.sv pdl
 prep -top pdl_rc_formal
 prove_limit: chformal -assert -remove pdl_rc_formal/p_rsp_in_order pdl_rc_formal/p_progress pdl_rc_formal/c:*h_rob_entries* pdl_rc_formal/c:*h_rob_tail*
 prove_order: chformal -assert -remove pdl_rc_formal/p_port_limit pdl_rc_formal/p_progress pdl_rc_formal/c:h_* pdl_rc_formal/c:*.h_*
-kind_order: chformal -assert -remove pdl_rc_formal/p_port_limit pdl_rc_formal/p_progress
+kind_order: chformal -assert -remove pdl_rc_formal/p_progress
 prove_progress: chformal -assert -remove pdl_rc_formal/p_rsp_in_order pdl_rc_formal/p_port_limit pdl_rc_formal/c:h_* pdl_rc_formal/c:*.h_*
 
 [files]

@@ -24,13 +24,13 @@ RC_RTL = $(addprefix $(ROOT)/rtl/,pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_ram
          pdl_rc_arb.sv pdl_rc_bank.sv pdl_rc_ingress.sv pdl_rc_scan.sv pdl_rc.sv)
 RC_TB  = rc/pdl_rc_formal.sv rc/tb_pdl_rc_formal.sv
 
-RC_TASKS = prove_limit bmc cover
+RC_TASKS = prove_limit prove_order bmc cover
 
 rc: $(addprefix rc-,$(RC_TASKS)) rc-sim
 
-# The unbounded order and progress proofs have not converged, so they are kept
-# out of rc. Each stops and fails after an hour.
-RC_OPEN = prove_order kind_order prove_progress
+# The unbounded progress proof has not converged, so it is kept out of rc. It
+# stops and fails after an hour.
+RC_OPEN = prove_progress
 
 rc-open: $(addprefix rc-,$(RC_OPEN))
 
@@ -60,7 +60,7 @@ BSCH_RTL = $(addprefix $(ROOT)/rtl/,pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_b
            pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv)
 BSCH_TB  = bsch/pdl_bsch_formal.sv bsch/tb_pdl_bsch_formal.sv
 
-BSCH_TASKS = safe_wr safe_rd bound_wr cover
+BSCH_TASKS = safe_pool safe_wr safe_rd bound_wr cover
 BSCH_OPEN  = bound_rd
 
 bsch: $(addprefix bsch-,$(BSCH_TASKS)) bsch-sim

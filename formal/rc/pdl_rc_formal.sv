@@ -349,6 +349,16 @@ module pdl_rc_formal
     // MSHRs against the locator model, the miss and refill queues and their ways
     misses = '0;
     fills  = '0;
+    for (int j = 0; j < MshrsF; j++) begin
+      if (32'((j + MshrsF - int'(u_rc.g_bank[0].u_bank.u_miss.rd_ptr_q)) % MshrsF)
+          < 32'(u_rc.g_bank[0].u_bank.u_miss.count_q)) begin
+        order_bank_mshr = order_bank_mshr && (32'(u_rc.g_bank[0].u_bank.u_miss.mem_q[j].id) < MshrsF);
+      end
+      if (32'((j + MshrsF - int'(u_rc.g_bank[0].u_bank.u_fill.rd_ptr_q)) % MshrsF)
+          < 32'(u_rc.g_bank[0].u_bank.u_fill.count_q)) begin
+        order_bank_mshr = order_bank_mshr && (32'(u_rc.g_bank[0].u_bank.u_fill.mem_q[j].id) < MshrsF);
+      end
+    end
     for (int m = 0; m < MshrsF; m++) begin
       logic in_miss;
       logic in_fill;
@@ -507,7 +517,8 @@ module pdl_rc_formal
       for (int i = 0; i < RobDepthF; i++) begin
         order_entry = order_entry
             && (tokens[i] == ((u_rc.g_port[p].u_ingress.state_q[i] == 3'd1) ? 3'd1 : 3'd0))
-            && ((u_rc.g_port[p].u_ingress.state_q[i] == 3'd0) || !u_rc.g_port[p].u_ingress.err_q[i])
+            && ((u_rc.g_port[p].u_ingress.state_q[i] == 3'd0) || (!u_rc.g_port[p].u_ingress.err_q[i]
+                && (32'(u_rc.g_port[p].u_ingress.bank_q[i]) < NumLanesF)))
             && ((u_rc.g_port[p].u_ingress.state_q[i] != 3'd5)
                 || (TagW'(u_rc.g_port[p].u_ingress.u_data.g_array.mem_q[i])
                     == TagW'(u_rc.g_port[p].u_ingress.key_q[i].x)))

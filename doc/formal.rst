@@ -53,53 +53,47 @@ Results
      - bounded, 16 steps
      - no counterexample
    * - pdl_rc
-     - ``p_rsp_in_order`` with the order helpers
-     - ``rc-kind_order`` (open)
+     - ``p_rsp_in_order`` and ``p_port_limit`` with every helper
+     - ``rc-prove_order``
      - smtbmc yices
-     - k-induction, depth 12
-     - RESULT_KIND_ORDER
+     - k-induction, depth 4
+     - proved
    * - pdl_rc
-     - ``p_rsp_in_order``
-     - ``rc-prove_order`` (open)
-     - abc pdr
-     - unbounded
-     - undecided, stopped at frame 11 after 29 minutes
-   * - pdl_rc
-     - ``p_progress``
+     - ``p_progress``, assuming every other rc property and helper
      - ``rc-prove_progress`` (open)
      - abc pdr
      - unbounded
-     - undecided, stopped at frame 24 after 35 minutes
+     - undecided without the helpers (stopped at frame 24 after 35 minutes); not run again with them
    * - pdl_bsch
      - ``h_pool``
      - ``bsch-safe_pool``
      - smtbmc yices
      - k-induction, depth 2
-     - RESULT_SAFE_POOL
+     - proved
    * - pdl_bsch
      - ``p_wr_once``, ``p_wr_place``, ``h_wr``
-     - ``bsch-safe_wr``
+     - ``bsch-safe_wr``, assuming ``h_pool``
      - smtbmc yices
      - k-induction, depth 2
-     - RESULT_SAFE_WR
+     - proved
    * - pdl_bsch
      - ``p_rd_once``, ``p_rd_place``, ``p_rsp_time``, ``p_rsp_word``, ``p_rsp_due``, ``h_rd``
-     - ``bsch-safe_rd``
+     - ``bsch-safe_rd``, assuming ``h_pool``
      - smtbmc yices
      - k-induction, depth 2
-     - RESULT_SAFE_RD
+     - proved
    * - pdl_bsch
-     - ``p_wr_bound``
-     - ``bsch-bound_wr``
-     - abc pdr
-     - unbounded
-     - RESULT_BOUND_WR
+     - ``p_wr_bound`` with ``h_rank_wr``
+     - ``bsch-bound_wr``, assuming ``h_pool``, ``h_wr``, ``p_wr_once`` and ``p_wr_place``
+     - smtbmc yices
+     - k-induction, depth 2
+     - proved
    * - pdl_bsch
      - ``p_rd_bound``
      - ``bsch-bound_rd`` (open)
      - abc pdr
      - unbounded
-     - RESULT_BOUND_RD
+     - undecided, stopped at frame 14 after 16 minutes
 
 MAKE_FORMAL_TIME
 
@@ -187,8 +181,12 @@ of its port:
   register and the pending way they will fill (``h_order_mshr``);
 - install buffer entries against the tags of their ways (``h_order_inst``).
 
-Every helper holds in the 200,000-clock simulation run and in the 16-step
-bmc. KIND_ORDER_TEXT
+Every helper holds in the 200,000-clock simulation run, and with them
+``p_rsp_in_order`` is proved unbounded by k-induction of depth 4. Before the
+helpers were written, abc pdr was undecided on the order after 29 minutes
+(stopped at frame 11), and k-induction of depth 12 without them failed the
+induction step. Together with the limit and with progress, the order gives
+exactly-once, in-order responses. Progress itself is not proved (see below).
 
 Cover statements reach a park (step 8), a retry (step 7) and a clock in which
 both ports answer with two requests in flight (step 12).
@@ -214,9 +212,8 @@ copies in the build folder, never in the product:
    * - The progress bound is cut to 4 clocks
      - ``p_progress`` at step 8 (bmc3)
 
-Until the order and progress proofs decide, order is proved for the first 16
-steps after reset only, and progress is checked only in simulation, because a
-wait of 40 clocks is beyond the bmc depth. The proof leaves out the
+Until the progress proof decides, progress is checked only in simulation,
+because a wait of 40 clocks is beyond the bmc depth. The proof leaves out the
 invalidation walk, release of a slot, watermark holds, error responses, reset
 in mid-traffic (simulation only), more than one lookup bank, and the build
 sizes.
@@ -289,8 +286,24 @@ The properties follow the marked write and the marked read:
 - ``p_rsp_time``, ``p_rsp_word`` and ``p_rsp_due``: its response comes exactly
   once, on its own lane, 4 clocks after the bank access, with its own tag and
   the word the bank returned 2 clocks after the access.
-- ``p_rd_bound``: the marked read is on its bank port at most RD_BOUND clocks
-  after it was accepted, under the write rate limit above.
+- ``p_rd_bound``: the marked read is on its bank port at most
+  (2 + RdQueueDepth) x 4 x (banks taking traffic) clocks after it was
+  accepted, under the write rate limit above, which is 32 clocks in the
+  harness. The figure allows each read that can be ahead of it (two in its lane
+  skid and the bank read queue) two clocks a bank for the return lane and two
+  for the bank's writes. It is our choice, not a bound that the design
+  documents state, because a read has no age and waits while the writes to its
+  bank stay urgent. This proof has not decided.
+
+The write bound is proved with a progress measure (``h_rank_wr``). While the
+marked write is in the staging queue, its wait plus its offset from the head,
+plus one while the pool is full, is at most StageDepth, because the queue
+moves one word a clock and a full pool is at its drain mark and issues in the
+same clock. Once it is in the pool, its wait plus the number of valid entries
+that arrived before it is at most AgeLimit + PoolDepth - 1, because once it is
+old an entry ahead of it or the write itself is issued every clock. The
+measure also needs every bank that holds a write to stay on. This gives 16
+clocks at the harness sizes, inside the 22 of ``p_wr_bound``.
 
 The helper invariants (``h_pool``, ``h_wr``, ``h_rd``) give the staging queue,
 pool, read queue and skid pointers against their counts and valid bits, the
@@ -299,7 +312,37 @@ with older entries never younger in age), the per-bank counts and drain flags,
 and the one place where each marked request is held with its bank, address,
 data, lane, tag and age.
 
-BSCH_SIM_TEXT
+``make -C formal bsch-sim`` builds the harness with ``tb_pdl_bsch_formal`` and
+runs 200,000 clocks at seed 7201 with four banks taking traffic, so the read
+bound there is 64 clocks. Reset is applied every 1,000 clocks, which gives 200
+runs with one marked write and one marked read each. Write and read traffic,
+bank power, commit requests and read data are random within the rules above,
+and one traffic mode sends nearly all writes and reads to bank 0. The helper
+invariants and the progress measure are checked there as well. The run ends
+with 200 marked writes and 200 marked reads completed, and the longest waits
+for the bank port were 10 clocks for a write (bound 22) and 18 clocks for a
+read (bound 64).
+
+Cover statements reach a bank and the pool both at their drain marks (step
+10), a marked read answered after waiting more than 4 clocks for its bank
+(step 12), and a marked write on its bank port after waiting more than 8
+clocks (step 13). The cover task runs without the write rate rule.
+
+We checked that the properties can fail with deliberate test bugs, each
+applied to a copy of the RTL in the build folder, never in the product, and
+run as a bounded check (smtbmc yices) without the helper invariants:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Caught by
+   * - The pool keeps an entry valid after issuing it (pdl_bsch_pool)
+     - ``p_wr_once`` at step 7
+   * - The return lane takes the tag of the stage before (pdl_bsch_ret)
+     - ``p_rsp_time`` and ``p_rsp_word`` at step 10
+   * - No pool entry ever counts as old (pdl_bsch_pool)
+     - BUG3_RESULT
 
 The write bound does not cover a bank that is off while its write waits, which
 the environment rules out. The proof leaves out reset in mid-traffic

@@ -5,10 +5,11 @@ We prove with SymbiYosys at small sizes what simulation misses most easily:
 ordering, nothing lost or duplicated, and progress within a bound. Yosys reads
 the RTL with ``read_slang`` and ``-D SYNTHESIS``, so the design's own
 assertions are left out, and every property is a clocked assertion of one
-expression over helper state in a harness. Each harness also runs in Verilator
-with random stimulus, where the same properties are checked as concurrent SVA
-and the environment rules are checked as assertions, so stimulus that breaks
-them fails the run.
+expression over helper state in a harness. The read cache and bank scheduler
+harnesses also run in Verilator with random stimulus, where the same
+properties are checked as concurrent SVA and the environment rules are checked
+as assertions, so stimulus that breaks them fails the run. The power manager
+harness has no simulation run of its own.
 
 ``make formal`` runs ``make -C formal all``, which holds the proofs that decide
 in a few minutes and the simulation runs. It fails on a failed, undecided or
@@ -47,7 +48,7 @@ Results
      - k-induction, depth 8
      - proved
    * - pdl_rc
-     - all three properties and all helpers
+     - all three properties, without the helpers
      - ``rc-bmc``
      - abc bmc3
      - bounded, 16 steps
@@ -95,7 +96,26 @@ Results
      - unbounded
      - undecided, stopped at frame 14 after 16 minutes
 
-MAKE_FORMAL_TIME
+``make formal`` took 11 minutes 35 seconds of wall time and 11.5 CPU-minutes,
+with two proofs at a time, on a machine with 8 cores whose load average was 24
+to 28 from other jobs. The longest tasks were ``pwr-prove`` (7 minutes) and
+``bsch-safe_pool`` (5 minutes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Wall time
+   * - ``pwr-prove``, ``pwr-cover``
+     - 7 min 0 s, 14 s
+   * - ``rc-prove_limit``, ``rc-prove_order``, ``rc-bmc``, ``rc-cover``
+     - 10 s, 2 min 8 s, 2 min 7 s, 20 s
+   * - ``bsch-safe_pool``, ``bsch-safe_wr``, ``bsch-safe_rd``
+     - 5 min 15 s, 25 s, 23 s
+   * - ``bsch-bound_wr``, ``bsch-cover``
+     - 2 min 19 s, 26 s
+   * - ``rc-sim``, ``bsch-sim`` (build and run)
+     - about 1 min each
 
 Read cache
 ----------
@@ -208,9 +228,9 @@ copies in the build folder, never in the product:
    * - Deliberate test bug
      - Caught by
    * - The reorder RAM is read at the entry after the head
-     - ``p_rsp_in_order`` at step 14 (bmc3), and ``a_rsp_in_order`` in simulation
+     - ``p_rsp_in_order`` at step 14 (``bmc`` with the helpers removed), ``h_order_port`` at step 13 (``bmc`` with them), and ``prove_order`` no longer closes; ``a_rsp_in_order`` in simulation in an earlier run
    * - The progress bound is cut to 4 clocks
-     - ``p_progress`` at step 8 (bmc3)
+     - ``p_progress`` at step 8 (bmc3), in an earlier run on the harness without the order helpers
 
 Until the progress proof decides, progress is checked only in simulation,
 because a wait of 40 clocks is beyond the bmc depth. The proof leaves out the
@@ -243,7 +263,7 @@ The harness ``pdl_bsch_formal`` instantiates pdl_bsch through its parameters:
      -
    * - PoolDepth
      - 8
-     - the fewest at or above the bank drain mark of 6
+     - at least the bank drain mark of 6
    * - AgeLimit
      - 8 clocks
      -
@@ -268,7 +288,7 @@ The environment follows these rules:
 - For the read bound only, writes are limited to one word in two clocks, with
   bursts of two words: a credit of one a clock up to four, and two credits a
   word.
-- ``commit_pending_i``, the bank read data and the cache of other traffic are free.
+- ``commit_pending_i``, the bank read data and all other traffic are free.
 - Reset is asserted in the first clock only.
 
 The properties follow the marked write and the marked read:
@@ -279,8 +299,8 @@ The properties follow the marked write and the marked read:
 - ``p_wr_bound``: it is on its bank port at most StageDepth + AgeLimit +
   PoolDepth + 2 clocks after the clock it was accepted, which is 22 clocks in
   the harness and 86 clocks at the build values (StageDepth 4, PoolDepth 16,
-  AgeLimit 64). This is the bound of the bank scheduler section of the
-  microarchitecture description.
+  AgeLimit 64). This is the bound given in Microarchitecture notes, Bank
+  scheduler, Bounds.
 - ``p_rd_once`` and ``p_rd_place``: the marked read reaches a bank port exactly
   once, at its own bank and address.
 - ``p_rsp_time``, ``p_rsp_word`` and ``p_rsp_due``: its response comes exactly

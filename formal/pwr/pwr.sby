@@ -4,6 +4,7 @@ cover
 
 [options]
 prove: mode prove
+prove: timeout 1800
 cover: mode cover
 cover: depth 40
 

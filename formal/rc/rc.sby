@@ -31,6 +31,7 @@ read_slang -D SYNTHESIS -D FORMAL --top pdl_rc_formal pdl_pkg.sv pdl_fifo.sv pdl
 prep -top pdl_rc_formal
 prove_limit: chformal -assert -remove pdl_rc_formal/p_rsp_in_order pdl_rc_formal/p_progress pdl_rc_formal/c:*h_rob_entries* pdl_rc_formal/c:*h_rob_tail* pdl_rc_formal/c:*h_order*
 prove_order: chformal -assert -remove pdl_rc_formal/p_progress
+bmc: chformal -assert -remove pdl_rc_formal/c:h_* pdl_rc_formal/c:*.h_*
 prove_progress: chformal -assert2assume pdl_rc_formal/p_rsp_in_order pdl_rc_formal/p_port_limit pdl_rc_formal/c:h_* pdl_rc_formal/c:*.h_*
 
 [files]

@@ -14,22 +14,22 @@ module pdl_bsch_formal
     input logic rst_ni,
 
     // Free environment choices
-    input  logic         [          1:0]              wr_valid_i,
-    input  pdl_bwr_t     [          1:0]              wr_i,
-    input  logic         [          1:0]              commit_pending_i,
-    input  logic         [NumLanesF-1:0]              rd_valid_i,
-    input  pdl_brd_req_t [NumLanesF-1:0]              rd_i,
-    input  logic         [NumBanksF-1:0]              bank_on_i,
-    input  logic         [NumBanksF-1:0][WordBits-1:0] bank_rdata_i,
+    input logic         [          1:0]               wr_valid_i,
+    input pdl_bwr_t     [          1:0]               wr_i,
+    input logic         [          1:0]               commit_pending_i,
+    input logic         [NumLanesF-1:0]               rd_valid_i,
+    input pdl_brd_req_t [NumLanesF-1:0]               rd_i,
+    input logic         [NumBanksF-1:0]               bank_on_i,
+    input logic         [NumBanksF-1:0][WordBits-1:0] bank_rdata_i,
 
     // Environment state, so that a testbench can keep to the assumptions
-    output logic                                      wr_ready_o,
-    output logic         [NumLanesF-1:0]              rd_ready_o,
-    output logic         [NumBanksF-1:0]              bank_idle_o,
-    output logic         [NumBanksF-1:0]              bank_keep_on_o,
-    output logic                                      wr_marked_o,
-    output logic                                      rd_marked_o,
-    output logic         [          2:0]              wr_credit_o
+    output logic                 wr_ready_o,
+    output logic [NumLanesF-1:0] rd_ready_o,
+    output logic [NumBanksF-1:0] bank_idle_o,
+    output logic [NumBanksF-1:0] bank_keep_on_o,
+    output logic                 wr_marked_o,
+    output logic                 rd_marked_o,
+    output logic [          2:0] wr_credit_o
 );
 
   localparam pdl_cfg_t CfgFormal = '{
@@ -130,14 +130,14 @@ module pdl_bsch_formal
 
   // TRACKED WRITE
   // The one accepted write whose address carries the mark bit.
-  logic                  tw_seen_q;  // accepted
-  logic                  tw_done_q;  // written to its bank
-  logic [  BankIdxW-1:0] tw_bank_q;
-  logic [ WordAddrW-1:0] tw_addr_q;
-  logic [    CheckW-1:0] tw_data_q;
-  logic [     WaitW-1:0] tw_wait_q;
-  logic                  tw_take;
-  pdl_bwr_t              tw_word;
+  logic                     tw_seen_q;  // accepted
+  logic                     tw_done_q;  // written to its bank
+  logic     [ BankIdxW-1:0] tw_bank_q;
+  logic     [WordAddrW-1:0] tw_addr_q;
+  logic     [   CheckW-1:0] tw_data_q;
+  logic     [    WaitW-1:0] tw_wait_q;
+  logic                     tw_take;
+  pdl_bwr_t                 tw_word;
 
   always_comb begin
     tw_take = |(wr_accept & wr_mark);
@@ -172,18 +172,18 @@ module pdl_bsch_formal
   // The one accepted read whose address carries the mark bit. Its access is
   // followed to the return lane, where its response is due exactly RspDelay
   // clocks later with the word the bank gave DataDelay clocks after the access.
-  logic                  tr_seen_q;
-  logic                  tr_issued_q;
-  logic                  tr_done_q;
-  logic [  BankIdxW-1:0] tr_bank_q;
-  logic [  LaneIdxW-1:0] tr_lane_q;
-  logic [ WordAddrW-1:0] tr_addr_q;
-  logic [  ReadTagW-1:0] tr_tag_q;
-  logic [    CheckW-1:0] tr_data_q;
-  logic [     WaitW-1:0] tr_wait_q;
-  logic [           2:0] tr_age_q;  // clocks since the access
-  logic                  tr_take;
-  logic [  LaneIdxW-1:0] tr_take_lane;
+  logic                 tr_seen_q;
+  logic                 tr_issued_q;
+  logic                 tr_done_q;
+  logic [ BankIdxW-1:0] tr_bank_q;
+  logic [ LaneIdxW-1:0] tr_lane_q;
+  logic [WordAddrW-1:0] tr_addr_q;
+  logic [ ReadTagW-1:0] tr_tag_q;
+  logic [   CheckW-1:0] tr_data_q;
+  logic [    WaitW-1:0] tr_wait_q;
+  logic [          2:0] tr_age_q;  // clocks since the access
+  logic                 tr_take;
+  logic [ LaneIdxW-1:0] tr_take_lane;
 
   always_comb begin
     tr_take      = |(rd_accept & rd_mark);
@@ -239,12 +239,12 @@ module pdl_bsch_formal
   // top tag bit set, so its response is recognised. A bank is on before
   // anything for it is offered and stays on until it is idle, as the power
   // manager guarantees.
-  logic [          1:0] wr_held_q;
-  pdl_bwr_t [     1:0] wr_held_word_q;
-  logic [NumLanesF-1:0] rd_held_q;
+  logic         [          1:0] wr_held_q;
+  pdl_bwr_t     [          1:0] wr_held_word_q;
+  logic         [NumLanesF-1:0] rd_held_q;
   pdl_brd_req_t [NumLanesF-1:0] rd_held_req_q;
-  logic [NumBanksF-1:0] keep_on_q;
-  logic [NumBanksF-1:0] offered;  // banks with a request offered this clock
+  logic         [NumBanksF-1:0] keep_on_q;
+  logic         [NumBanksF-1:0] offered;  // banks with a request offered this clock
 
   always_comb begin
     offered = '0;
@@ -318,7 +318,7 @@ module pdl_bsch_formal
           && (32'(wr_i[k].ctx) < CfgFormal.NumCtx) && (wr_i[k].addr[MarkBit-1:FreeW] == '0)));
       env_on_first = env_on_first && (!wr_valid_i[k] || bank_on_i[BankIdxW'(wr_i[k].bank)]);
     end
-    env_wr_mark = ($countones(wr_mark) <= 1) && (!tw_seen_q || (wr_mark == '0));
+    env_wr_mark  = ($countones(wr_mark) <= 1) && (!tw_seen_q || (wr_mark == '0));
     env_rd_held  = 1'b1;
     env_rd_range = 1'b1;
     for (int l = 0; l < NumLanesF; l++) begin
@@ -346,7 +346,8 @@ module pdl_bsch_formal
 
   always_comb begin
     // A marked bank write is the tracked write, once, at its bank and address
-    prop_wr_once = ($countones(bank_wr_mark) <= 1) && (bank_wr_mark == '0 || (tw_seen_q && !tw_done_q));
+    prop_wr_once = ($countones(bank_wr_mark) <= 1) &&
+        (bank_wr_mark == '0 || (tw_seen_q && !tw_done_q));
     prop_wr_place = 1'b1;
     for (int b = 0; b < NumBanksF; b++) begin
       prop_wr_place = prop_wr_place && (!bank_wr_mark[b] || ((BankIdxW'(b) == tw_bank_q)
@@ -355,7 +356,8 @@ module pdl_bsch_formal
     prop_wr_bound = !tw_seen_q || tw_done_q || (tw_wait_q <= WaitW'(WrBound));
 
     // A marked bank read is the tracked read, once, at its bank and address
-    prop_rd_once = ($countones(bank_rd_mark) <= 1) && (bank_rd_mark == '0 || (tr_seen_q && !tr_issued_q));
+    prop_rd_once = ($countones(bank_rd_mark) <= 1) &&
+        (bank_rd_mark == '0 || (tr_seen_q && !tr_issued_q));
     prop_rd_place = 1'b1;
     for (int b = 0; b < NumBanksF; b++) begin
       prop_rd_place = prop_rd_place && (!bank_rd_mark[b] || ((BankIdxW'(b) == tr_bank_q)
@@ -365,8 +367,9 @@ module pdl_bsch_formal
 
     // Its response comes once, RspDelay clocks after the access, on its lane
     // with its tag and the word the bank returned
-    prop_rsp_time = ($countones(rsp_mark) <= 1) && (rsp_mark == '0 || (tr_issued_q && !tr_done_q
-        && (tr_age_q == 3'(RspDelay)) && rsp_mark[tr_lane_q]));
+    prop_rsp_time = ($countones(rsp_mark) <= 1) &&
+        (rsp_mark == '0 ||
+         (tr_issued_q && !tr_done_q && (tr_age_q == 3'(RspDelay)) && rsp_mark[tr_lane_q]));
     prop_rsp_word = !rsp_mark[tr_lane_q] || ((rsp[tr_lane_q].tag == tr_tag_q)
         && (rsp[tr_lane_q].data[CheckW-1:0] == tr_data_q));
     prop_rsp_due = !tr_issued_q || tr_done_q || (tr_age_q <= 3'(RspDelay));
@@ -386,10 +389,10 @@ module pdl_bsch_formal
 
   // Staging and pool
   logic [StageDepthF-1:0] stage_in;  // entries between the read and write pointers
-  logic       shape_wr;
-  logic [7:0] wr_marks;
-  logic       wr_fit;
-  logic [AgeW-1:0] tw_age;
+  logic                   shape_wr;
+  logic [            7:0] wr_marks;
+  logic                   wr_fit;
+  logic [       AgeW-1:0] tw_age;
 
   assign tw_age = (tw_wait_q >= WaitW'(AgeLimitF)) ? AgeW'(AgeLimitF) : AgeW'(tw_wait_q);
 
@@ -423,8 +426,8 @@ module pdl_bsch_formal
     end
 
     held = '0;
-    shape_wr = shape_wr && (32'(u_bsch.u_pool.count_q) == 32'($countones(u_bsch.u_pool.valid_q)))
-        && (u_bsch.u_pool.pool_drain_q == (32'(u_bsch.u_pool.count_q) >= PoolDepthF - 2));
+    shape_wr = shape_wr && (32'(u_bsch.u_pool.count_q) == 32'($countones(u_bsch.u_pool.valid_q))) &&
+        (u_bsch.u_pool.pool_drain_q == (32'(u_bsch.u_pool.count_q) >= PoolDepthF - 2));
     for (int e = 0; e < PoolDepthF; e++) begin
       if (u_bsch.u_pool.valid_q[e]) begin
         held[u_bsch.u_pool.bank_q[e]] = held[u_bsch.u_pool.bank_q[e]] + 1'b1;
@@ -473,13 +476,13 @@ module pdl_bsch_formal
   end
 
   // Read lanes, bank read queues and the return
-  logic       shape_rd;
-  logic [7:0] rd_marks;
-  logic       rd_fit;
-  logic       rd_stage_fit;
-  logic [NumBanksF-1:0] bank_rd_shape;
+  logic                      shape_rd;
+  logic [          7:0]      rd_marks;
+  logic                      rd_fit;
+  logic                      rd_stage_fit;
+  logic [NumBanksF-1:0]      bank_rd_shape;
   logic [NumBanksF-1:0][3:0] bank_rd_marks;
-  logic [NumBanksF-1:0] bank_rd_fit;
+  logic [NumBanksF-1:0]      bank_rd_fit;
 
   for (genvar b = 0; b < NumBanksF; b++) begin : g_bank_rd
     always_comb begin
@@ -489,7 +492,7 @@ module pdl_bsch_formal
           && (32'(u_bsch.g_bank[b].u_bank.u_rd_queue.wr_ptr_q) == (32'(u_bsch.g_bank[b].u_bank.u_rd_queue.rd_ptr_q)
               + 32'(u_bsch.g_bank[b].u_bank.u_rd_queue.count_q)) % RdDepth);
       bank_rd_marks[b] = '0;
-      bank_rd_fit[b]   = 1'b1;
+      bank_rd_fit[b] = 1'b1;
       for (int e = 0; e < RdDepth; e++) begin
         logic in_queue;
         in_queue = (32'((e + RdDepth - int'(u_bsch.g_bank[b].u_bank.u_rd_queue.rd_ptr_q)) % RdDepth)
@@ -594,8 +597,9 @@ module pdl_bsch_formal
     end
     for (int e = 0; e < PoolDepthF; e++) begin
       if (u_bsch.u_pool.valid_q[e] && u_bsch.u_pool.addr_q[e][MarkBit]) begin
-        rank_wr = rank_wr && (32'(tw_wait_q) + 32'($countones(u_bsch.u_pool.ahead_q[e] & u_bsch.u_pool.valid_q))
-            <= AgeLimitF + PoolDepthF - 1);
+        rank_wr = rank_wr &&
+            (32'(tw_wait_q) + 32'($countones(u_bsch.u_pool.ahead_q[e] & u_bsch.u_pool.valid_q)) <=
+             AgeLimitF + PoolDepthF - 1);
       end
     end
     if (bank_wr_mark != '0) begin
@@ -741,8 +745,9 @@ module pdl_bsch_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) rank_wr);
 
   a_wr_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      |bank_wr_mark |-> $onehot(bank_wr_mark) && tw_seen_q && !tw_done_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |bank_wr_mark |-> $onehot(
+      bank_wr_mark
+  ) && tw_seen_q && !tw_done_q);
   a_wr_place :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bank_wr_mark[tw_bank_q] || bank_wr_mark == '0);
@@ -754,8 +759,9 @@ module pdl_bsch_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tw_seen_q && !tw_done_q |-> tw_wait_q <= WaitW'(WrBound));
   a_rd_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      |bank_rd_mark |-> $onehot(bank_rd_mark) && tr_seen_q && !tr_issued_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |bank_rd_mark |-> $onehot(
+      bank_rd_mark
+  ) && tr_seen_q && !tr_issued_q);
   a_rd_place :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       |bank_rd_mark |-> bank_rd_mark[tr_bank_q] && bank_req[tr_bank_q].addr == tr_addr_q);
@@ -766,8 +772,9 @@ module pdl_bsch_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       |bank_rd_mark |-> ##RspDelay rsp_mark[tr_lane_q]);
   a_rsp_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      |rsp_mark |-> $onehot(rsp_mark) && tr_issued_q && !tr_done_q && tr_age_q == 3'(RspDelay));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |rsp_mark |-> $onehot(
+      rsp_mark
+  ) && tr_issued_q && !tr_done_q && tr_age_q == 3'(RspDelay));
   a_rsp_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_mark[tr_lane_q] |-> rsp[tr_lane_q].tag == tr_tag_q

@@ -9,22 +9,22 @@ module tb_pdl_bsch_formal;
   localparam int unsigned MarkBit = WordAddrW - 1;
   localparam int unsigned TagMark = ReadTagW - 1;
 
-  logic                                        clk;
-  logic                                        rst_n;
-  logic         [         1:0]                 wr_valid;
-  pdl_bwr_t     [         1:0]                 wr;
-  logic         [         1:0]                 commit_pending;
-  logic         [NumLanes-1:0]                 rd_valid;
-  pdl_brd_req_t [NumLanes-1:0]                 rd;
-  logic         [NumBanks-1:0]                 bank_on;
-  logic         [NumBanks-1:0][WordBits-1:0]   bank_rdata;
-  logic                                        wr_ready;
-  logic         [NumLanes-1:0]                 rd_ready;
-  logic         [NumBanks-1:0]                 bank_idle;
-  logic         [NumBanks-1:0]                 bank_keep_on;
-  logic                                        wr_marked;
-  logic                                        rd_marked;
-  logic         [         2:0]                 wr_credit;
+  logic                                      clk;
+  logic                                      rst_n;
+  logic         [         1:0]               wr_valid;
+  pdl_bwr_t     [         1:0]               wr;
+  logic         [         1:0]               commit_pending;
+  logic         [NumLanes-1:0]               rd_valid;
+  pdl_brd_req_t [NumLanes-1:0]               rd;
+  logic         [NumBanks-1:0]               bank_on;
+  logic         [NumBanks-1:0][WordBits-1:0] bank_rdata;
+  logic                                      wr_ready;
+  logic         [NumLanes-1:0]               rd_ready;
+  logic         [NumBanks-1:0]               bank_idle;
+  logic         [NumBanks-1:0]               bank_keep_on;
+  logic                                      wr_marked;
+  logic                                      rd_marked;
+  logic         [         2:0]               wr_credit;
 
   pdl_bsch_formal #(
       .UsedBanksF(UsedBanks)
@@ -67,10 +67,10 @@ module tb_pdl_bsch_formal;
   endfunction
 
   task automatic drive(logic [1:0] wr_held, logic [NumLanes-1:0] rd_held);
-    logic [NumBanks-1:0] want_on;
-    int unsigned         words;
-    int unsigned         wr_pct;
-    logic                mark_free;
+    logic        [NumBanks-1:0] want_on;
+    int unsigned                words;
+    int unsigned                wr_pct;
+    logic                       mark_free;
 
     // Banks: keep on what must stay on, toggle the rest now and then
     want_on = bank_keep_on;
@@ -120,12 +120,12 @@ module tb_pdl_bsch_formal;
     for (int l = 0; l < NumLanes; l++) begin
       if (!rd_held[l]) begin
         int unsigned bank;
-        bank          = ((mode == 2) && ($urandom % 4 != 0)) ? 0 : $urandom % UsedBanks;
-        rd_valid[l]   = bank_on[bank] && ($urandom % 100 < ((mode == 2) ? 95 : 60));
-        rd[l]         = '0;
-        rd[l].bank    = BankW'(bank);
-        rd[l].addr    = pick_addr(mark_free && rd_valid[l] && ($urandom % 40 == 0));
-        rd[l].tag     = ReadTagW'($urandom % 4);
+        bank               = ((mode == 2) && ($urandom % 4 != 0)) ? 0 : $urandom % UsedBanks;
+        rd_valid[l]        = bank_on[bank] && ($urandom % 100 < ((mode == 2) ? 95 : 60));
+        rd[l]              = '0;
+        rd[l].bank         = BankW'(bank);
+        rd[l].addr         = pick_addr(mark_free && rd_valid[l] && ($urandom % 40 == 0));
+        rd[l].tag          = ReadTagW'($urandom % 4);
         rd[l].tag[TagMark] = rd[l].addr[MarkBit];
         if (rd[l].addr[MarkBit]) mark_free = 1'b0;
       end
@@ -183,14 +183,17 @@ module tb_pdl_bsch_formal;
       drive(wr_held, rd_held);
     end
     if (writes_done < epochs / 4 || reads_done < epochs / 4) begin
-      $display("FAIL tb_pdl_bsch_formal only %0d tracked writes and %0d tracked reads in %0d epochs",
-               writes_done, reads_done, epochs);
+      $display(
+          "FAIL tb_pdl_bsch_formal only %0d tracked writes and %0d tracked reads in %0d epochs",
+          writes_done, reads_done, epochs);
       $fatal(1);
     end
-    $display("PASS tb_pdl_bsch_formal %0d clocks, %0d epochs, %0d tracked writes, %0d tracked reads",
-             total, epochs, writes_done, reads_done);
-    $display("PASS tb_pdl_bsch_formal longest wait for the bank %0d clocks (write), %0d clocks (read)",
-             wr_longest, rd_longest);
+    $display(
+        "PASS tb_pdl_bsch_formal %0d clocks, %0d epochs, %0d tracked writes, %0d tracked reads",
+        total, epochs, writes_done, reads_done);
+    $display(
+        "PASS tb_pdl_bsch_formal longest wait for the bank %0d clocks (write), %0d clocks (read)",
+        wr_longest, rd_longest);
     $finish;
   end
 

@@ -383,7 +383,7 @@ module pdl_rc_formal
         end
       end
       misses = misses + 2'(in_miss);
-      fills  = fills + 2'(in_fill);
+      fills = fills + 2'(in_fill);
       order_bank_mshr = order_bank_mshr
           && ((u_rc.g_bank[0].u_bank.mshr_valid_q[m] && !u_rc.g_bank[0].u_bank.mshr_open_q[m])
               == (in_fill || in_dlv)) && !(in_fill && in_dlv)

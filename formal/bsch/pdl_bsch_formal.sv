@@ -4,7 +4,7 @@ module pdl_bsch_formal
 #(
     parameter int unsigned UsedBanksF = 2,  // banks that take traffic
     parameter int unsigned StageDepthF = 4,
-    parameter int unsigned PoolDepthF = 8,  // fewest above the bank drain mark
+    parameter int unsigned PoolDepthF = 8,  // at least the bank drain mark
     parameter int unsigned AgeLimitF = 8,
     localparam int unsigned NumBanksF = 8,  // fewest that the read return allows
     localparam int unsigned NumLanesF = 2,  // read lanes, one lookup bank
@@ -234,11 +234,11 @@ module pdl_bsch_formal
   end
 
   // ENVIRONMENT
-  // Requests hold until taken and name a bank of the build and context 0. At
-  // most one write and one read carry the mark, and a marked read also has the
-  // top tag bit set, so its response is recognised. A bank is on before
-  // anything for it is offered and stays on until it is idle, as the power
-  // manager guarantees.
+  // Requests hold until taken and name a bank that takes traffic. At most one
+  // write and one read carry the mark, and a marked read also has the top tag
+  // bit set, so its response is recognised. A bank is on before anything for
+  // it is offered and stays on while a request for it is offered or it is not
+  // idle, as the power manager guarantees.
   logic         [          1:0] wr_held_q;
   pdl_bwr_t     [          1:0] wr_held_word_q;
   logic         [NumLanesF-1:0] rd_held_q;

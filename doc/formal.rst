@@ -64,7 +64,7 @@ Results
      - ``rc-prove_progress`` (open)
      - abc pdr
      - unbounded
-     - undecided without the helpers (stopped at frame 24 after 35 minutes); not run again with them
+     - an earlier run without the helpers was undecided (stopped at frame 24 after 35 minutes); not run again with them
    * - pdl_bsch
      - ``h_pool``
      - ``bsch-safe_pool``
@@ -94,7 +94,7 @@ Results
      - ``bsch-bound_rd`` (open)
      - abc pdr
      - unbounded
-     - undecided, stopped at frame 14 after 16 minutes
+     - undecided, stopped by hand at frame 14 after 16 minutes
 
 ``make formal`` took 11 minutes 35 seconds of wall time and 11.5 CPU-minutes,
 with two proofs at a time, on a machine with 8 cores whose load average was 24
@@ -202,10 +202,10 @@ of its port:
 - install buffer entries against the tags of their ways (``h_order_inst``).
 
 Every helper holds in the 200,000-clock simulation run, and with them
-``p_rsp_in_order`` is proved unbounded by k-induction of depth 4. Before the
-helpers were written, abc pdr was undecided on the order after 29 minutes
-(stopped at frame 11), and k-induction of depth 12 without them failed the
-induction step. Together with the limit and with progress, the order gives
+``p_rsp_in_order`` is proved unbounded by k-induction of depth 4. In an
+earlier run without the helpers, abc pdr was undecided on the order after 29
+minutes (stopped at frame 11), and k-induction of depth 12 without them failed
+the induction step. Together with the limit and with progress, the order gives
 exactly-once, in-order responses. Progress itself is not proved (see below).
 
 Cover statements reach a park (step 8), a retry (step 7) and a clock in which

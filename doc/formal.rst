@@ -349,8 +349,8 @@ Cover statements reach a bank and the pool both at their drain marks (step
 clocks (step 13). The cover task runs without the write rate rule.
 
 We checked that the properties can fail with deliberate test bugs, each
-applied to a copy of the RTL in the build folder, never in the product, and
-run as a bounded check (smtbmc yices) without the helper invariants:
+applied to a copy of the RTL in the build folder, never in the product. The
+first two ran as bounded checks (smtbmc yices) without the helper invariants:
 
 .. list-table::
    :header-rows: 1
@@ -361,8 +361,8 @@ run as a bounded check (smtbmc yices) without the helper invariants:
      - ``p_wr_once`` at step 7
    * - The return lane takes the tag of the stage before (pdl_bsch_ret)
      - ``p_rsp_time`` and ``p_rsp_word`` at step 10
-   * - No pool entry ever counts as old (pdl_bsch_pool)
-     - BUG3_RESULT
+   * - Old pool entries are not urgent (pdl_bsch_pool)
+     - ``a_wr_bound`` in the simulation run at seed 7201, about 12,200 clocks in, with the helper checks taken out of a copy of the harness. A bounded formal check needs 23 steps to see a wait past 22 clocks. One for a similar bug (no entry ever counts as old) reached step 13 in 3 minutes and was stopped.
 
 The write bound does not cover a bank that is off while its write waits, which
 the environment rules out. The proof leaves out reset in mid-traffic

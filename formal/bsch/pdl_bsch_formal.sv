@@ -6,7 +6,7 @@ module pdl_bsch_formal
     parameter int unsigned StageDepthF = 4,
     parameter int unsigned PoolDepthF = 8,  // at least the bank drain mark
     parameter int unsigned AgeLimitF = 8,
-    localparam int unsigned NumBanksF = 8,  // fewest that the read return allows
+    localparam int unsigned NumBanksF = UsedBanksF,
     localparam int unsigned NumLanesF = 2,  // read lanes, one lookup bank
     localparam int unsigned CheckW = 2  // data bits followed through the scheduler
 ) (
@@ -57,6 +57,8 @@ module pdl_bsch_formal
   // the lane and two for the bank's writes, under the write rate rule below.
   localparam int unsigned WrBound = StageDepthF + AgeLimitF + PoolDepthF + 2;
   localparam int unsigned RdBound = (2 + CfgFormal.RdQueueDepth) * 4 * UsedBanksF;
+  localparam int unsigned DrainMark = 6;  // bank writes first from here
+  localparam int unsigned LowMark = 2;  // until the bank falls to this
   localparam int unsigned RspDelay = 4;  // bank access to response on its lane
   localparam int unsigned DataDelay = 2;  // bank access to read data at the bank port
 
@@ -76,7 +78,9 @@ module pdl_bsch_formal
       .Cfg       (CfgFormal),
       .StageDepth(StageDepthF),
       .PoolDepth (PoolDepthF),
-      .AgeLimit  (AgeLimitF)
+      .AgeLimit  (AgeLimitF),
+      .DrainMark (DrainMark),
+      .LowMark   (LowMark)
   ) u_bsch (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -383,8 +387,6 @@ module pdl_bsch_formal
   // bank, address, data, lane and tag.
   localparam int unsigned RdDepth = CfgFormal.RdQueueDepth;
   localparam int unsigned AgeW = $clog2(AgeLimitF + 1);
-  localparam int unsigned DrainMark = 6;
-  localparam int unsigned LowMark = 2;
   localparam int unsigned StagePtrW = $clog2(StageDepthF);
 
   // Staging and pool

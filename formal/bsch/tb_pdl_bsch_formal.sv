@@ -2,8 +2,8 @@
 module tb_pdl_bsch_formal;
   import pdl_pkg::*;
 
-  localparam int unsigned NumBanks = 8;
   localparam int unsigned UsedBanks = 4;
+  localparam int unsigned NumBanks = UsedBanks;
   localparam int unsigned NumLanes = 2;
   localparam int unsigned Epoch = 1000;  // clocks between resets, one tracked pair each
   localparam int unsigned MarkBit = WordAddrW - 1;

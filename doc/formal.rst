@@ -64,7 +64,7 @@ Results
      - ``rc-prove_progress`` (open)
      - abc pdr
      - unbounded
-     - an earlier run without the helpers was undecided (stopped at frame 24 after 35 minutes); not run again with them
+     - undecided: stopped by hand at frame 12 after 6 minutes; an earlier run without the helpers stopped at frame 24 after 35 minutes
    * - pdl_bsch
      - ``h_pool``
      - ``bsch-safe_pool``
@@ -96,10 +96,10 @@ Results
      - unbounded
      - undecided, stopped by hand at frame 14 after 16 minutes
 
-``make formal`` took 11 minutes 35 seconds of wall time and 11.5 CPU-minutes,
-with two proofs at a time, on a machine with 8 cores whose load average was 24
-to 28 from other jobs. The longest tasks were ``pwr-prove`` (7 minutes) and
-``bsch-safe_pool`` (5 minutes).
+``make formal`` took 6 minutes 44 seconds of wall time and 9.9 CPU-minutes,
+with two proofs at a time, on a machine with 8 cores whose load average fell
+from 24 to 11 during the run because of other jobs. The longest task was
+``pwr-prove`` (6 minutes).
 
 .. list-table::
    :header-rows: 1
@@ -107,15 +107,15 @@ to 28 from other jobs. The longest tasks were ``pwr-prove`` (7 minutes) and
    * - Task
      - Wall time
    * - ``pwr-prove``, ``pwr-cover``
-     - 7 min 0 s, 14 s
+     - 5 min 56 s, 19 s
    * - ``rc-prove_limit``, ``rc-prove_order``, ``rc-bmc``, ``rc-cover``
-     - 10 s, 2 min 8 s, 2 min 7 s, 20 s
+     - 10 s, 1 min 44 s, 1 min 48 s, 19 s
    * - ``bsch-safe_pool``, ``bsch-safe_wr``, ``bsch-safe_rd``
-     - 5 min 15 s, 25 s, 23 s
+     - 52 s, 10 s, 9 s
    * - ``bsch-bound_wr``, ``bsch-cover``
-     - 2 min 19 s, 26 s
-   * - ``rc-sim``, ``bsch-sim`` (build and run)
-     - about 1 min each
+     - 35 s, 9 s
+   * - ``rc-sim``, ``bsch-sim`` (Verilator build)
+     - 28 s, 25 s, and a few seconds to run
 
 Read cache
 ----------
@@ -250,8 +250,8 @@ The harness ``pdl_bsch_formal`` instantiates pdl_bsch through its parameters:
      - Harness
      - Note
    * - Banks
-     - 8, of which 2 take traffic
-     - the read return needs at least its group of 8 banks; idle banks hold no state
+     - 2
+     -
    * - Read lanes
      - 2 (one lookup bank)
      -
@@ -276,8 +276,7 @@ The harness ``pdl_bsch_formal`` instantiates pdl_bsch through its parameters:
 
 The environment follows these rules:
 
-- Requests are held until taken, name a bank that takes traffic, and (writes)
-  a context of the build.
+- Requests are held until taken, and writes name a context of the build.
 - A bank is on before anything for it is offered, and it stays on while a
   request for it is offered or it is not idle, as the power manager
   guarantees.
@@ -307,7 +306,7 @@ The properties follow the marked write and the marked read:
   once, on its own lane, 4 clocks after the bank access, with its own tag and
   the word the bank returned 2 clocks after the access.
 - ``p_rd_bound``: the marked read is on its bank port at most
-  (2 + RdQueueDepth) x 4 x (banks taking traffic) clocks after it was
+  (2 + RdQueueDepth) x 4 x (banks) clocks after it was
   accepted, under the write rate limit above, which is 32 clocks in the
   harness. The figure allows each read that can be ahead of it (two in its lane
   skid and the bank read queue) two clocks a bank for the return lane and two
@@ -333,8 +332,8 @@ and the one place where each marked request is held with its bank, address,
 data, lane, tag and age.
 
 ``make -C formal bsch-sim`` builds the harness with ``tb_pdl_bsch_formal`` and
-runs 200,000 clocks at seed 7201 with four banks taking traffic, so the read
-bound there is 64 clocks. Reset is applied every 1,000 clocks, which gives 200
+runs 200,000 clocks at seed 7201 with four banks, so the read bound there is
+64 clocks. Reset is applied every 1,000 clocks, which gives 200
 runs with one marked write and one marked read each. Write and read traffic,
 bank power, commit requests and read data are random within the rules above,
 and one traffic mode sends nearly all writes and reads to bank 0. The helper
@@ -362,7 +361,7 @@ first two ran as bounded checks (smtbmc yices) without the helper invariants:
    * - The return lane takes the tag of the stage before (pdl_bsch_ret)
      - ``p_rsp_time`` and ``p_rsp_word`` at step 10
    * - Old pool entries are not urgent (pdl_bsch_pool)
-     - ``a_wr_bound`` in the simulation run at seed 7201, about 12,200 clocks in, with the helper checks taken out of a copy of the harness. A bounded formal check needs 23 steps to see a wait past 22 clocks. One for a similar bug (no entry ever counts as old) reached step 13 in 3 minutes and was stopped.
+     - not caught on the current harness and RTL: the simulation run saw a longest write wait of 21 clocks against the bound of 22, and a bounded formal check (abc bmc3), which needs 23 steps, reached step 15 and did not finish within 8 minutes. In an earlier run with 8 banks, before the latest scheduler change, ``a_wr_bound`` fired in simulation about 12,200 clocks in.
 
 The write bound does not cover a bank that is off while its write waits, which
 the environment rules out. The proof leaves out reset in mid-traffic

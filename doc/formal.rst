@@ -94,7 +94,7 @@ Results
      - ``bsch-bound_rd`` (open)
      - abc pdr
      - unbounded
-     - undecided, stopped by hand at frame 14 after 16 minutes
+     - undecided, stopped by hand at frame 14 after 16 minutes (run on the harness with 8 banks, 2 with traffic, before the latest scheduler change)
 
 ``make formal`` took 6 minutes 44 seconds of wall time and 9.9 CPU-minutes,
 with two proofs at a time, on a machine with 8 cores whose load average fell
@@ -267,6 +267,9 @@ The harness ``pdl_bsch_formal`` instantiates pdl_bsch through its parameters:
    * - AgeLimit
      - 8 clocks
      -
+   * - DrainMark, LowMark
+     - 6, 2
+     - the build values
    * - Read queue per bank
      - 2
      -

@@ -364,7 +364,7 @@ first two ran as bounded checks (smtbmc yices) without the helper invariants:
    * - The return lane takes the tag of the stage before (pdl_bsch_ret)
      - ``p_rsp_time`` and ``p_rsp_word`` at step 10
    * - Old pool entries are not urgent (pdl_bsch_pool)
-     - not caught on the current harness and RTL: the simulation run saw a longest write wait of 21 clocks against the bound of 22, and a bounded formal check (abc bmc3), which needs 23 steps, reached step 15 and did not finish within 8 minutes. In an earlier run with 8 banks, before the latest scheduler change, ``a_wr_bound`` fired in simulation about 12,200 clocks in.
+     - not caught on the current harness and RTL: the simulation run saw a longest write wait of 21 clocks against the bound of 22, and a bounded formal check (abc bmc3), which needs 23 steps, reached step 17 and did not finish within 8 minutes. In an earlier run with 8 banks, before the latest scheduler change, ``a_wr_bound`` fired in simulation about 12,200 clocks in.
 
 The write bound does not cover a bank that is off while its write waits, which
 the environment rules out. The proof leaves out reset in mid-traffic

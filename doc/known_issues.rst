@@ -27,9 +27,12 @@ Missed figures
    * - Synthesis and timing of both builds at 333 MHz
      - small: WNS +368 ps at the slow corner, on RTL older than the current one; large: not finished (``make synth``)
      - The flow's flat ABC run of the large build (about 825,000 gates) did not finish in 95 minutes, and the area script ran out of memory. The small build must be run again on the current RTL.
-   * - Unbounded formal proofs for pdl_rc
-     - in-order, in-flight limit and progress to 16 steps (abc bmc3, ``make formal``)
-     - The unbounded runs (abc pdr) were undecided after 29 and 35 minutes for order and progress. The in-flight limit was proved unbounded in 9 s before the install buffer was added, and did not converge within 10 minutes on the current RTL. All three stay in ``make -C formal rc-open``.
+   * - Unbounded progress proof for pdl_rc
+     - progress checked in simulation only (``make -C formal rc-sim``, seed 7101: longest wait 33 of 40 clocks)
+     - Order and the in-flight limit are proved unbounded by k-induction (``make formal``). The progress proof (abc pdr, ``make -C formal rc-open``) was stopped undecided at frame 12 after 6 minutes with the order helpers assumed, and an earlier run without them at frame 24 after 35 minutes.
+   * - Read bound of pdl_bsch
+     - 18 clocks at most in simulation (``make -C formal bsch-sim``, seed 7201)
+     - A read has no age, so reads of a bank are bounded only while the writes to that bank leave it clocks. The formal read bound, under a write rate of one word in two clocks, is undecided (``make -C formal bsch-open``, abc pdr stopped at frame 14 after 16 minutes).
    * - CI run time of ten minutes
      - 12 minutes on 8 cores, 80 CPU-minutes (``make ci``)
      - The target-1 run alone is about 3.9 million clocks, and the mutants rebuild a top-level model each. On a two-core machine the run takes far longer.
@@ -71,14 +74,25 @@ Weaknesses
 * pdl_loc: each lane is in order, so a table miss at its head holds back later
   hits, and a lane issues one word read per clock, so two-word blocks run at
   half a block per clock per lane.
-* pdl_pack: ``wr_ready_o`` depends combinationally on the scheduler's and the
-  power manager's ready and on the output queue's free count, through about
-  twelve gate levels. It has not been timed on the current RTL.
-* pdl_pack: a row start for an older row of the same context that is
-  committed but whose commit has not been reported yet is accepted.
-* pdl_pwr: a page take that would need a ninth chain bank stalls for good and
-  is flagged as pool empty. An unused bank taken ahead is powered down for one
-  slot at a time.
+* pdl_pwr: an unused bank taken ahead is powered down for one slot at a time.
+* pdl_pwr: on both builds the chain-bound part of the configuration check is
+  reached only by a geometry beyond the build, which also sets GEOM_ERR, so no
+  test shows it alone. No test holds four pictures at the chain bound with a
+  long wake latency.
+* pdl_pwr: the arm where a release waits for its banks to go idle is not taken
+  at the top level, because pdl_regs starts the power step only after the
+  cache invalidation walk, when the bank queues have drained.
+* While the packer waits for a late bank or an empty pool, a beat stays in the
+  compressor for the whole wait (about 4,000 clocks in
+  ``wr_stalled_beat_reused_slot``), longer than the six clocks in which a beat
+  normally reaches the packer.
+* pdl_bsch does not elaborate with one write context, because the write pool
+  casts the context to a zero-width index. The formal harness uses two
+  contexts.
+* The bank scheduler's simulation run does not catch a test bug that stops old
+  write-pool entries from being urgent, because its traffic does not keep one
+  bank reading for long enough. The bounded formal check needs 23 steps and was
+  stopped at step 17.
 * pdl_rc: the path from ``rd_req_valid_i`` and ``rd_req_i`` to
   ``rd_req_ready_o`` is combinational (check, bank choice and grant), as the
   rule "ready only in the clock the bank grants" needs. It needs its own
@@ -93,12 +107,9 @@ Weaknesses
   the scheduler's write pool only briefly.
 * ``wr_age_wake`` covers a late wake of a picture's first bank, not of a later
   bank of its chain.
-* A chain bound over 8 banks is reached only by a geometry beyond the build,
-  which also sets GEOM_ERR, so ``wr_chain_bound`` cannot show that CFG_ERR
-  comes from the chain bound alone.
 * The message model of the cache does not change the cache enable bit, and
   the cycle model has no invalidation walk, release or enable change. The
-  formal harness of pdl_rc is not part of ``make lint``.
+  formal harnesses are not part of ``make lint``.
 * The testbench's wake-stall monitor counts a stall when a bank acknowledges
   while the write port has been held for 16 clocks or more.
   CNT_LATE_WAKES and IRQ_STATUS.LATE_WAKE are the exact checks.

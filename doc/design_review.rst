@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second reading of the plan against the requirements added DR13 to
-DR18, and DR19 reviews the install buffer added to the cache later. Each
-row names the test or run that covers it.
+DR18, and DR19 reviews the install buffer added to the cache later. A
+reading of the landed RTL added DR20 to DR26. Each row names the test or run
+that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -111,3 +112,38 @@ row names the test or run that covers it.
      - medium
      - The way stays pending from allocation to install, an install for a slot that has left ALLOCATED only clears pending, and every line in the install buffer holds its slot's idle report low until it is installed.
      - Murphi cycle model with the install buffer (``make model``); pdl_rc unit tests ``install_wait``, ``release_in_flight`` and ``mixed_lifecycle``
+   * - DR20
+     - A write waits behind an unpowered bank or a stream of reads to its bank. Its age is counted modulo 1,024 clocks, so it looks young again and the age limit no longer bounds its wait.
+     - high
+     - Write age saturates at the age limit, and an old write goes ahead of the reads of its bank.
+     - top-level ``wr_age_reads`` and ``wr_age_wake`` on both builds; the write bound proved at small size (``make formal``, ``bsch-prove_bound_wr``)
+   * - DR21
+     - One bank is busy with reads and its write queue is full. The shared staging queue pops only its head, so every context's writes and the write port wait, and a commit of another context on another bank is not reported. Commit priority reaches a write only once it is in its own bank's queue.
+     - high
+     - The per-bank write queues are replaced by one write pool shared by all banks, in which any entry can issue. A write is urgent when it is old, its bank or the pool is at its drain mark, or its context has a commit waiting, wherever it waits.
+     - top-level ``wr_commit_bound`` on both builds against the commit bound of the specification
+   * - DR22
+     - A bank whose read is blocked by a busy return lane, or whose write loses the write arbiter, stays idle for the clock although another access of the bank is ready.
+     - medium
+     - A bank with a blocked read issues a ready write in the same clock, and writes are chosen only among banks that can take them.
+     - top-level ``rd_random`` and ``wr_age_reads``; the scheduler's simulation run (``make -C formal bsch-sim``)
+   * - DR23
+     - Context 0 commits row 3, then writes and commits row 5 while row 3's report waits for its writes to issue. A row start for row 3 is accepted, because a row counts as committed only once reported, and the row is written twice.
+     - high
+     - The packer keeps every accepted commit of a context until it is reported and folds reports into a waiting beat's check, so a row start for a committed row is an order error whether or not its commit has been reported.
+     - pdl_pack unit test ``restart`` on both builds; top-level ``wr_commit_rowstart`` on both builds
+   * - DR24
+     - Two contexts start the same CTU row. Both are accepted, the row is written twice, and a picture can need more banks than its chain holds.
+     - medium
+     - A row start for a row that is open in another context is a write order error.
+     - top-level ``wr_commit_rowstart`` (a row start of each row from another context while the row is open)
+   * - DR25
+     - A page take needs a ninth chain bank and stalls for good under the pool-empty flag. With a long wake latency, four worst-case 1080p pictures each take an eighth bank ahead, the pool empties and the write port stalls for good.
+     - high
+     - A chain bound computed from the geometry, chains that grow only below it, a configuration error when it is over 8 banks, and the assertion ``a_take_within_chain``.
+     - top-level ``wr_chain_bound`` on both builds; the assertion in every top-level run; the gating proof (``make formal``)
+   * - DR26
+     - ``wr_ready_o`` depends on the stall chain of the scheduler, the power manager and the output queue through about 28 cells (+475 ps before placement on the small build), so it may not close once wires are added.
+     - medium
+     - A one-beat skid register in front of the compressor, so the ready comes from flops. The rate stays one beat per clock.
+     - every write test on both builds; ``wr_rate``

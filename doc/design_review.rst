@@ -116,7 +116,7 @@ that covers it.
      - A write waits behind an unpowered bank or a stream of reads to its bank. Its age is counted modulo 1,024 clocks, so it looks young again and the age limit no longer bounds its wait.
      - high
      - Write age saturates at the age limit, and an old write goes ahead of the reads of its bank.
-     - top-level ``wr_age_reads`` and ``wr_age_wake`` on both builds; the write bound proved at small size (``make formal``, ``bsch-prove_bound_wr``)
+     - top-level ``wr_age_reads`` and ``wr_age_wake`` on both builds; the write bound proved at small size (``make formal``, task ``bsch-bound_wr``)
    * - DR21
      - One bank is busy with reads and its write queue is full. The shared staging queue pops only its head, so every context's writes and the write port wait, and a commit of another context on another bank is not reported. Commit priority reaches a write only once it is in its own bank's queue.
      - high

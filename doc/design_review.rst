@@ -125,8 +125,8 @@ that covers it.
    * - DR22
      - A bank whose read is blocked by a busy return lane, or whose write loses the write arbiter, stays idle for the clock although another access of the bank is ready.
      - medium
-     - A bank with a blocked read issues a ready write in the same clock, and writes are chosen only among banks that can take them.
-     - top-level ``rd_random`` and ``wr_age_reads``; the scheduler's simulation run (``make -C formal bsch-sim``)
+     - Writes that are not urgent go to banks that take no read in that clock, so a bank whose read loses its lane can write. Banks with urgent writes ask for return lanes at low priority after the write choice, so a bank whose write loses still reads.
+     - top-level ``rd_one_bank``, ``rd_all_ports`` and ``rd_trace_smooth`` on both builds; no directed test
    * - DR23
      - Context 0 commits row 3, then writes and commits row 5 while row 3's report waits for its writes to issue. A row start for row 3 is accepted, because a row counts as committed only once reported, and the row is written twice.
      - high

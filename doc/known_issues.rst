@@ -63,14 +63,17 @@ others wait for new tests.
 Weaknesses
 ----------
 
-* pdl_bsch: a write of a context with a commit waiting can sit in the shared
-  staging queue behind a write to another bank whose queue is full. Commit
-  priority starts only once the write is in its own bank's queue, and two
-  clocks after ``commit_pending`` rises.
-* pdl_bsch: a bank whose read is blocked by a busy return lane, or whose urgent
-  write loses the write arbiter, stays idle for that clock. Write age is
-  counted modulo 1,024 clocks, so a write held behind an unpowered bank can
-  look young again.
+* pdl_bsch: a read has no age limit. While the writes of its bank stay urgent
+  (old, commit waiting, or a drain mark reached) the read waits, so a read is
+  bounded only once the writes to its bank stop.
+* pdl_bsch: a bank whose head read loses its return lane does not issue a
+  later read of its queue for another lane. It issues a write in that clock
+  when it has one.
+* pdl_bsch: the wake threshold counts D = 16 words of run-ahead, while the
+  scheduler's staging queue and write pool can hold up to 20 words for one
+  bank on top of the packer's output queue. A wake can then be late by the
+  time those extra words take, which stalls the writer and counts a late wake.
+  No data is lost.
 * pdl_loc: each lane is in order, so a table miss at its head holds back later
   hits, and a lane issues one word read per clock, so two-word blocks run at
   half a block per clock per lane.

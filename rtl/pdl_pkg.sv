@@ -59,6 +59,28 @@ package pdl_pkg;
       PackOutDepth: 8
   };
 
+  // Layout build: the small build's units at sizes the layout flow can route.
+  // Cache data, tags, reorder buffers and write data still exceed 4,096 bits,
+  // so they stay on macros.
+  localparam pdl_cfg_t CfgLayout = '{
+      MaxWidth: 640,
+      MaxHeight: 368,
+      MaxBitDepth: 8,
+      NumCtx: 2,
+      NumPorts: 2,
+      NumBanks: 17,
+      BankWords: 32768,
+      NumLookupBanks: 2,
+      SetsPerBank: 160,
+      NumWays: 4,
+      MshrsPerBank: 8,
+      RobDepth: 32,
+      AwCacheWords: 32,
+      WrQueueDepth: 8,
+      RdQueueDepth: 4,
+      PackOutDepth: 8
+  };
+
   // FIXED FORMAT CONSTANTS
   localparam int unsigned NumSlots = 16;
   localparam int unsigned ChainLen = 8;

@@ -12,7 +12,7 @@ ci:
 	$(MAKE) lint elab test
 	$(MAKE) mutants formal
 
-.PHONY: all ci lint elab test model formal mutants synth clean
+.PHONY: all ci lint elab test model formal mutants synth pnr clean
 
 all: lint elab test
 
@@ -51,6 +51,12 @@ synth: $(addprefix synth-,$(BUILDS))
 
 synth-%:
 	syn/synth.sh $*
+
+# LAYOUT AND GATE-LEVEL CHECKS (outside CI)
+pnr:
+	syn/pnr.sh layout
+	syn/pnr.sh rc_bank
+	dv/gate/run.sh
 
 clean:
 	rm -rf $(BUILD_DIR)

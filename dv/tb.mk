@@ -28,9 +28,11 @@ VFLAGS := --binary -j $(JOBS) --top-module pdl_tb --timescale 1ns/1ps \
 
 define_small :=
 define_large := +define+PDL_BUILD_LARGE
+define_layout := +define+PDL_BUILD_LAYOUT
 
 size_small := 1920 1088
 size_large := 3840 2176
+size_layout := 640 368
 
 .PHONY: top-build top-content top-test top-run
 

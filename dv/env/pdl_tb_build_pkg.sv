@@ -4,6 +4,9 @@ package pdl_tb_build_pkg;
 `ifdef PDL_BUILD_LARGE
   localparam pdl_cfg_t Cfg = CfgLarge;
   localparam string BuildName = "large";
+`elsif PDL_BUILD_LAYOUT
+  localparam pdl_cfg_t Cfg = CfgLayout;
+  localparam string BuildName = "layout";
 `else
   localparam pdl_cfg_t Cfg = CfgSmall;
   localparam string BuildName = "small";

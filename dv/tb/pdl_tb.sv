@@ -17,6 +17,8 @@ module pdl_tb;
   // DUT
 `ifdef PDL_BUILD_LARGE
   pdl_rfc_large u_dut (
+`elsif PDL_BUILD_LAYOUT
+  pdl_rfc_layout u_dut (
 `else
   pdl_rfc_small u_dut (
 `endif

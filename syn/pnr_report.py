@@ -64,6 +64,13 @@ def main():
     macros = int(read_metric(logs / "6_report.json", "finish__design__instance__count__macros"))
     util = float(read_metric(logs / "6_report.json", "finish__design__instance__utilization"))
 
+    # The flow's own worst slack is the worst over the corners
+    for check in CHECKS:
+        flow_worst = float(read_metric(logs / "6_report.json", f"finish__timing__{check}__ws"))
+        corner_worst = min(figures[(corner, check, "wns")] for corner in CORNERS)
+        if abs(flow_worst - corner_worst) > 0.1:
+            fail(f"{check} worst slack {flow_worst:.1f} ps in the flow, {corner_worst:.1f} ps by corner")
+
     # RESULTS
     rows = [
         ("standard cells", cells, None),

@@ -54,8 +54,8 @@ synth-%:
 
 # LAYOUT AND GATE-LEVEL CHECKS (outside CI)
 pnr:
-	syn/pnr.sh layout
 	syn/pnr.sh rc_bank
+	syn/synth.sh layout
 	dv/gate/run.sh
 
 clean:

@@ -109,7 +109,7 @@ module pdl_gate_reset_tb;
     for (int i = 0; i < width; i++) begin
       if (value[i] !== 1'b0 && value[i] !== 1'b1) begin
         errors++;
-        $display("ERROR %0t: %s is %b", $time, name, value[width-1:0]);
+        $display("ERROR %0t: %s bit %0d is %b", $time, name, i, value[i]);
         return;
       end
     end

@@ -4,13 +4,13 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
-netlist=${NETLIST:-$root/build/pnr/layout/results/asap7/pdl_rfc_layout/base/1_2_yosys.v}
+netlist=${NETLIST:-$root/build/syn/layout/results/asap7/pdl_rfc_layout/base/1_2_yosys.v}
 work=$root/build/gate
 cells=$flow_home/platforms/asap7/verilog/stdcell
 libs=$flow_home/platforms/asap7/lib/NLDM
 read -r _ test seed budget < <(grep -v '^#' "$root/dv/gate/tests.list" | head -n 1)
 
-[ -f "$netlist" ] || { echo "gate: no netlist at $netlist, run syn/pnr.sh layout first" >&2; exit 1; }
+[ -f "$netlist" ] || { echo "gate: no netlist at $netlist, run syn/synth.sh layout first" >&2; exit 1; }
 mkdir -p "$work"
 
 # RESET FROM X IN ICARUS

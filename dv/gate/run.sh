@@ -40,6 +40,7 @@ yosys -q -l "$work/flatten.log" -p "
   read_verilog $netlist
   hierarchy -top pdl_rfc_layout
   flatten
+  hierarchy -top pdl_rfc_layout
   opt_clean
   write_verilog -noattr $work/pdl_rfc_layout_flat.v"
 

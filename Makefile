@@ -54,7 +54,7 @@ synth-%:
 
 # LAYOUT AND GATE-LEVEL CHECKS (outside CI)
 pnr:
-	syn/pnr.sh rc_bank
+	syn/pnr.sh cmp
 	syn/synth.sh layout
 	dv/gate/run.sh
 

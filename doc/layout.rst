@@ -3,16 +3,16 @@ Layout
 
 Neither build can go through the layout flow whole on our machines. The
 small build synthesizes to 568,000 cells, and the flow needs about 18 GB for
-60,000 cells on ASAP7. We therefore lay out the frame store unit by unit,
-starting with one full-size lookup bank of the read cache (``pdl_rc_bank``
-of the small build, with its data and tag macros), and we run the gate-level
-checks on a reduced build of the whole block, ``pdl_rfc_layout``.
+60,000 cells on ASAP7. We therefore lay out the frame store unit by unit, and
+we run the gate-level checks on a reduced build of the whole block,
+``pdl_rfc_layout``. So far one unit has been laid out, the compressor
+(``pdl_cmp``) of the small build.
 
 ``make pnr`` runs three steps:
 
-- ``syn/pnr.sh rc_bank`` runs the stock OpenROAD flow on ASAP7 to the final
-  report with ``syn/config_rc_bank.mk`` (on top of ``syn/config_common.mk``)
-  and the constraints of synthesis (``syn/constraint.sdc``), then reads the
+- ``syn/pnr.sh cmp`` runs the stock OpenROAD flow on ASAP7 to the final
+  report with ``syn/config_cmp.mk`` (on top of ``syn/config_common.mk``) and
+  the constraints of synthesis (``syn/constraint.sdc``), then reads the
   sign-off figures with ``syn/pnr_report.py``;
 - ``syn/synth.sh layout`` synthesizes the reduced build with
   ``syn/config_layout.mk`` and times it at the slow corner, as for the other
@@ -22,14 +22,15 @@ checks on a reduced build of the whole block, ``pdl_rfc_layout``.
 Each step fails on its own failure, and on a missing report, a missing figure
 or a line it cannot parse.
 
-Lookup bank
------------
+Units
+-----
 
-The lookup bank is laid out as its own top, with its ports constrained by
-``syn/constraint.sdc`` like the ports of the block (600 ps maximum input and
-output delay, 50 ps and 0 ps minimum). That budget is tighter than what the
-bank sees inside the block for some ports and looser for others, so the
-figures below are those of the unit, not of the bank in place.
+A unit is laid out as its own top, with the configuration of the small build
+and with its ports constrained by ``syn/constraint.sdc`` like the ports of the
+block (600 ps maximum input and output delay, 50 ps and 0 ps minimum). That
+budget is tighter than what the unit sees inside the block for some ports and
+looser for others, so the figures are those of the unit, not of the unit in
+place.
 
 The flow settings are those of synthesis, with hierarchical synthesis, and in
 addition:
@@ -51,6 +52,11 @@ from the flow's metrics, and fails unless:
 It also checks that the flow's own worst setup and hold slack equal the worst
 of the two corners.
 
+One full-size lookup bank of the cache (``pdl_rc_bank`` of the small build,
+with its 30 data and 12 tag macros) synthesizes to 62,393 cells in the same
+flow. At that size a layout run takes several hours and about 18 GB, so it
+has not been laid out.
+
 Results
 -------
 
@@ -61,9 +67,10 @@ Reduced build
 
 ``pdl_rfc_layout`` is the same RTL as the small build with the parameters
 below. Every unit and every kind of RAM macro of the small build is kept.
-It passes the Verilator lint with the project waivers, slang, and the Yosys
-elaboration checks of ``make elab`` (run by hand on this build, since the
-Makefile's lint and elab targets cover the shipped builds only).
+It passes the Verilator lint with the project waivers and slang
+(``make lint-layout``) and the Yosys elaboration checks (``make
+elab-layout``). The ``lint`` and ``elab`` targets cover the shipped builds
+only.
 
 .. list-table::
    :header-rows: 1
@@ -184,9 +191,9 @@ of their submodules, are:
      - 6,430
 
 Cell counts come from the flow's synthesis report of this build
-(``syn/config_layout.mk``). Below the top, every lane, bank, port and queue
+(``syn/config_layout.mk``). In this build every lane, bank, port and queue
 unit is under 40,000 cells and can be laid out on its own in the same way as
-the lookup bank.
+the compressor.
 
 Gate-level checks
 -----------------
@@ -216,4 +223,23 @@ One top-level test
 Gate-level results
 ------------------
 
-Not yet measured.
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Run time
+   * - Reset from X in Icarus
+     - pass, 3,852 checks over 428 clocks, ID read correct
+     - 3 min to compile, 8 min to run
+   * - ``rd_errors`` (seed 5101) in Verilator
+     - not run
+     -
+
+Both were run on the netlist from the flow's synthesis of ``pdl_rfc_layout``
+with ``syn/config_layout.mk``, on a shared machine. Verilator needed more than
+7 GB for the flattened netlist of 364,503 cells before it had finished
+reading it, and it was stopped to keep the machine usable for other runs, so
+the top-level test has not run on the netlist. The same test passes on the
+RTL of this build (``make -f dv/tb.mk top-run BUILD=layout TEST=rd_errors
+SEED=5101 BUDGET=400000``).

@@ -2,7 +2,7 @@
 # Lays out one unit in the OpenROAD flow and reads its sign-off figures.
 set -euo pipefail
 
-unit=${1:?usage: syn/pnr.sh rc_bank}
+unit=${1:?usage: syn/pnr.sh cmp}
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 work=$root/build/pnr/$unit

@@ -1,9 +1,9 @@
-export DESIGN_NAME = pdl_rc_bank
+export DESIGN_NAME = pdl_cmp
 
 include $(dir $(DESIGN_CONFIG))config_common.mk
 
-# One lookup bank of the small build, with its cache data and tag macros
-PDL_MACROS                 = fakeram7_256x32 fakeregfile_128x64
+# The compressor of the small build has no RAM
+PDL_MACROS                 =
 
 export POST_FINAL_REPORT_TCL = $(PDL_ROOT)/syn/pnr_corners.tcl
 

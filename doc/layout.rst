@@ -60,7 +60,33 @@ has not been laid out.
 Results
 -------
 
-Not yet measured.
+All figures come from ``make pnr`` (``syn/pnr.sh cmp``), run with
+``NUM_CORES=4`` on a shared machine. The figures up to global routing are
+the flow's own, with estimated parasitics, and give the worst over both
+corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``pdl_cmp``
+     - Figure
+   * - Cells after synthesis
+     - 6,336
+   * - Worst setup slack after clock tree synthesis
+     - +1,125.8 ps
+   * - Worst hold slack after clock tree synthesis
+     - +20.2 ps
+   * - Worst setup slack after global routing
+     - +1,099.7 ps
+   * - Worst hold slack after global routing
+     - +28.2 ps
+   * - Detailed routing, sign-off figures
+     - not finished
+
+Synthesis to global routing took 21 minutes. Detailed routing had left 1,587
+violations after its first pass, which took 11 minutes, and had not finished
+when these notes were written, so ``syn/pnr_report.py`` has no routed figures
+to read yet and the unit has not passed.
 
 Reduced build
 -------------

@@ -60,33 +60,49 @@ has not been laid out.
 Results
 -------
 
-All figures come from ``make pnr`` (``syn/pnr.sh cmp``), run with
-``NUM_CORES=4`` on a shared machine. The figures up to global routing are
-the flow's own, with estimated parasitics, and give the worst over both
-corners.
+All figures come from ``make pnr`` (``syn/pnr.sh cmp``), run once with
+``NUM_CORES=4`` on a shared machine. The sign-off figures are read from the
+routed design with extracted parasitics.
 
 .. list-table::
    :header-rows: 1
 
    * - ``pdl_cmp``
      - Figure
+     - Result
    * - Cells after synthesis
      - 6,336
-   * - Worst setup slack after clock tree synthesis
-     - +1,125.8 ps
-   * - Worst hold slack after clock tree synthesis
-     - +20.2 ps
-   * - Worst setup slack after global routing
-     - +1,099.7 ps
-   * - Worst hold slack after global routing
-     - +28.2 ps
-   * - Detailed routing, sign-off figures
-     - not finished
+     -
+   * - Standard cells after layout
+     - 7,473
+     -
+   * - Utilization
+     - 44.6 %
+     -
+   * - Signal nets without a wire
+     - 0 of 7,176
+     - pass
+   * - Detailed router violations
+     - 0
+     - pass
+   * - Setup, slow corner (WNS, TNS)
+     - +1,133.3 ps, 0 ps
+     - pass
+   * - Hold, slow corner (WNS, TNS)
+     - +44.5 ps, 0 ps
+     - pass
+   * - Setup, fast corner (WNS, TNS)
+     - +1,508.0 ps, 0 ps
+     - pass
+   * - Hold, fast corner (WNS, TNS)
+     - +37.2 ps, 0 ps
+     - pass
 
-Synthesis to global routing took 21 minutes. Detailed routing had left 1,587
-violations after its first pass, which took 11 minutes, and had not finished
-when these notes were written, so ``syn/pnr_report.py`` has no routed figures
-to read yet and the unit has not passed.
+The worst setup path runs from ``out_ready_i`` to ``beat_accepted_o``
+through the unit, inside the 600 ps input and 600 ps output budgets. The run
+took 57 minutes: 21 minutes from synthesis to global routing, and most of the
+rest in detailed routing, which needed several passes to clear 1,587
+violations left by its first pass.
 
 Reduced build
 -------------

@@ -19,8 +19,8 @@ we run the gate-level checks on a reduced build of the whole block,
   builds (see the synthesis notes);
 - ``dv/gate/run.sh`` runs the gate-level checks on that netlist.
 
-Each step fails on its own failure, and on a missing report, a missing figure
-or a line it cannot parse.
+Each step fails when its own check fails. The report reader fails as well on
+a missing report, a missing figure or a line it cannot parse.
 
 Units
 -----
@@ -233,7 +233,10 @@ of their submodules, are:
      - 6,430
 
 Cell counts come from the flow's synthesis report of this build
-(``syn/config_layout.mk``). In this build every lane, bank, port and queue
+(``syn/config_layout.mk``), which took 45 minutes with ``NUM_CORES=4`` on a
+shared machine. That run was the flow's ``synth`` step alone, with the same
+configuration that ``syn/synth.sh layout`` uses; ``syn/synth.sh layout`` as
+such, with its RAM check and its timing report, has not been run. In this build every lane, bank, port and queue
 unit is under 40,000 cells and can be laid out on its own in the same way as
 the compressor.
 

@@ -235,8 +235,8 @@ of their submodules, are:
 Cell counts come from the flow's synthesis report of this build
 (``syn/config_layout.mk``), which took 45 minutes with ``NUM_CORES=4`` on a
 shared machine. That run was the flow's ``synth`` step alone, with the same
-configuration that ``syn/synth.sh layout`` uses; ``syn/synth.sh layout`` as
-such, with its RAM check and its timing report, has not been run. In this build every lane, bank, port and queue
+configuration that ``syn/synth.sh layout`` uses. The script itself, with its
+RAM check and its timing report, has not been run on this build. In this build every lane, bank, port and queue
 unit is under 40,000 cells and can be laid out on its own in the same way as
 the compressor.
 

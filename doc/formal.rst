@@ -1,19 +1,128 @@
 Formal verification
 ===================
 
-We prove with SymbiYosys at small sizes what simulation misses most easily.
-Yosys reads the RTL with ``read_slang`` and ``-D SYNTHESIS``, so the design's
-own assertions are left out, and every property is a clocked assertion of one
-expression over helper state in a harness. A harness can also run in
-Verilator with random stimulus, where the same properties are checked as
-concurrent SVA. ``make -C formal`` runs the proofs that have converged. A proof
-that is undecided or times out fails its target.
+We prove with SymbiYosys at small sizes what simulation misses most easily:
+ordering, nothing lost or duplicated, and progress within a bound. Yosys reads
+the RTL with ``read_slang`` and ``-D SYNTHESIS``, so the design's own
+assertions are left out, and every property is a clocked assertion of one
+expression over helper state in a harness. The read cache and bank scheduler
+harnesses also run in Verilator with random stimulus, where the same
+properties are checked as concurrent SVA and the environment rules are checked
+as assertions, so stimulus that breaks them fails the run. The power manager
+harness has no simulation run of its own.
+
+``make formal`` runs ``make -C formal all``, which holds the proofs that decide
+in a few minutes and the simulation runs. It fails on a failed, undecided or
+crashed proof, and on a proof that reaches its time limit. The proofs that have
+not decided are kept in ``make -C formal open`` and are listed with their status
+below. A proof by k-induction states the depth of its induction, and a bounded
+proof states its depth.
+
+Some proofs assume helper invariants that another task proves (``chformal
+-assert2assume`` in the ``.sby`` file). This is sound because the helper is
+proved under the same or a weaker environment, and the table names the task
+that proves it.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Property
+     - Target (task)
+     - Engine
+     - Depth
+     - Result
+   * - pdl_pwr
+     - gating rule and chain ownership
+     - ``pwr-prove``
+     - abc pdr
+     - unbounded
+     - proved
+   * - pdl_rc
+     - ``p_port_limit`` with ``h_in_flight``, ``h_rob_count``, ``h_out_room``
+     - ``rc-prove_limit``
+     - smtbmc yices
+     - k-induction, depth 8
+     - proved
+   * - pdl_rc
+     - all three properties, without the helpers
+     - ``rc-bmc``
+     - abc bmc3
+     - bounded, 16 steps
+     - no counterexample
+   * - pdl_rc
+     - ``p_rsp_in_order`` and ``p_port_limit`` with every helper
+     - ``rc-prove_order``
+     - smtbmc yices
+     - k-induction, depth 4
+     - proved
+   * - pdl_rc
+     - ``p_progress``, assuming every other rc property and helper
+     - ``rc-prove_progress`` (open)
+     - abc pdr
+     - unbounded
+     - undecided: stopped by hand at frame 12 after 6 minutes; an earlier run without the helpers stopped at frame 24 after 35 minutes
+   * - pdl_bsch
+     - ``h_pool``
+     - ``bsch-safe_pool``
+     - smtbmc yices
+     - k-induction, depth 2
+     - proved
+   * - pdl_bsch
+     - ``p_wr_once``, ``p_wr_place``, ``h_wr``
+     - ``bsch-safe_wr``, assuming ``h_pool``
+     - smtbmc yices
+     - k-induction, depth 2
+     - proved
+   * - pdl_bsch
+     - ``p_rd_once``, ``p_rd_place``, ``p_rsp_time``, ``p_rsp_word``, ``p_rsp_due``, ``h_rd``
+     - ``bsch-safe_rd``, assuming ``h_pool``
+     - smtbmc yices
+     - k-induction, depth 2
+     - proved
+   * - pdl_bsch
+     - ``p_wr_bound`` with ``h_rank_wr``
+     - ``bsch-bound_wr``, assuming ``h_pool``, ``h_wr``, ``p_wr_once`` and ``p_wr_place``
+     - smtbmc yices
+     - k-induction, depth 2
+     - proved
+   * - pdl_bsch
+     - ``p_rd_bound``
+     - ``bsch-bound_rd`` (open)
+     - abc pdr
+     - unbounded
+     - undecided, stopped by hand at frame 14 after 16 minutes (run on the harness with 8 banks, 2 with traffic, before the latest scheduler change)
+
+``make formal`` took 6 minutes 44 seconds of wall time and 9.9 CPU-minutes,
+with two proofs at a time, on a machine with 8 cores whose load average fell
+from 24 to 11 during the run because of other jobs. The longest task was
+``pwr-prove`` (6 minutes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Wall time
+   * - ``pwr-prove``, ``pwr-cover``
+     - 5 min 56 s, 19 s
+   * - ``rc-prove_limit``, ``rc-prove_order``, ``rc-bmc``, ``rc-cover``
+     - 10 s, 1 min 44 s, 1 min 48 s, 19 s
+   * - ``bsch-safe_pool``, ``bsch-safe_wr``, ``bsch-safe_rd``
+     - 52 s, 10 s, 9 s
+   * - ``bsch-bound_wr``, ``bsch-cover``
+     - 35 s, 9 s
+   * - ``rc-sim``, ``bsch-sim`` (Verilator build)
+     - 28 s, 25 s, and a few seconds to run
 
 Read cache
 ----------
 
 The harness ``pdl_rc_formal`` instantiates pdl_rc with the configuration
-below. Parameters that the RTL does not let us shrink keep their build values.
+below, the smallest at which two requests meet on one set and on one MSHR.
+Parameters that the RTL does not let us shrink keep their build values.
 
 .. list-table::
    :header-rows: 1
@@ -72,49 +181,43 @@ properties are:
 - ``p_progress``: while a port has requests in flight, its oldest request is
   answered within 40 clocks of becoming the oldest.
 
+The limit is proved by k-induction with three helper invariants: the shadow
+count equals the port's in-flight count (reorder entries, the move stage and
+the output queue), the reorder count is at most its depth, and the output queue
+and move stage never hold more than the queue depth.
+
+For the order we wrote helper invariants that tie every copy of a block's data
+to the key it is held for, and every reorder entry in the Issued state to
+exactly one token in the lookup pipeline (L1 to L4) or in the bank write queue
+of its port:
+
+- reorder pointers, counts and free entries (``h_rob_tail``, ``h_rob_entries``);
+- entry tokens, pipeline keys and the bank credits per port
+  (``h_order_port``), which also carries the shadow order through the output
+  queue, the move stage and the reorder window;
+- cache lines against their tags, and tags read one clock earlier against the
+  tags of valid ways (``h_order_lines``, ``h_order_tags``);
+- MSHRs against the locator model, the miss and refill queues, the delivery
+  register and the pending way they will fill (``h_order_mshr``);
+- install buffer entries against the tags of their ways (``h_order_inst``).
+
+Every helper holds in the 200,000-clock simulation run, and with them
+``p_rsp_in_order`` is proved unbounded by k-induction of depth 4. In an
+earlier run without the helpers, abc pdr was undecided on the order after 29
+minutes (stopped at frame 11), and k-induction of depth 12 without them failed
+the induction step. Together with the limit and with progress, the order gives
+exactly-once, in-order responses. Progress itself is not proved (see below).
+
 Cover statements reach a park (step 8), a retry (step 7) and a clock in which
 both ports answer with two requests in flight (step 12).
 
-.. list-table::
-   :header-rows: 1
-
-   * - Property
-     - Task and engine
-     - Depth
-     - Result
-     - Run time
-   * - ``p_port_limit``
-     - ``prove_limit``, abc pdr
-     - unbounded
-     - proved in 9 s before the install buffer was added; undecided after 10 minutes on the current RTL, so the task moved to ``rc-open``
-     - over 10 min
-   * - all three
-     - ``bmc``, abc bmc3
-     - 16 steps
-     - no counterexample
-     - 30 s
-   * - covers
-     - ``cover``, smtbmc yices
-     - 20 steps
-     - all reached
-     - 7 s
-   * - ``p_rsp_in_order``
-     - ``prove_order``, abc pdr
-     - unbounded
-     - undecided, stopped at frame 11
-     - 29 min
-   * - ``p_progress``
-     - ``prove_progress``, abc pdr
-     - unbounded
-     - undecided, stopped at frame 24
-     - 35 min
-
-``make -C formal rc`` runs the bmc and cover rows and the simulation. The
-three unbounded proofs are kept out of it and run by ``make -C formal
-rc-open``, which fails on the time limit of one hour each. Until one of them converges,
-order is proved for the first 16 steps after reset only, and progress is
-checked only in simulation, because a wait of 40 clocks is beyond the bmc
-depth. The undecided runs were made on a machine shared with other jobs.
+``make -C formal rc-sim`` builds the harness with ``tb_pdl_rc_formal`` and runs
+200,000 clocks at seed 7101. Every port offers random tags, responses and misses
+are taken at random within the rules above, refills come back in random order,
+the cache enable toggles, and reset is applied in mid-traffic every 40,000
+clocks. A watchdog fails the run when a port with requests in flight sees no
+response for 2,000 clocks. In that run the oldest request of a port waited 33
+clocks at most, against the bound of 40.
 
 We checked that the properties can fail by running two deliberate test bugs on
 copies in the build folder, never in the product:
@@ -125,19 +228,144 @@ copies in the build folder, never in the product:
    * - Deliberate test bug
      - Caught by
    * - The reorder RAM is read at the entry after the head
-     - ``p_rsp_in_order`` at step 14 (bmc3), and ``a_rsp_in_order`` in simulation
+     - ``p_rsp_in_order`` at step 14 (``bmc`` with the helpers removed), ``h_order_port`` at step 13 (``bmc`` with them), and ``prove_order`` no longer closes; ``a_rsp_in_order`` in simulation in an earlier run
    * - The progress bound is cut to 4 clocks
-     - ``p_progress`` at step 8 (bmc3)
+     - ``p_progress`` at step 8 (bmc3), in an earlier run on the harness without the order helpers
 
-``make -C formal rc-sim`` builds the harness with ``tb_pdl_rc_formal`` and runs
-200,000 clocks at seed 7101. Every port offers random tags, responses and misses
-are taken at random within the rules above, refills come back in random order,
-the cache enable toggles, and reset is applied in mid-traffic every 40,000
-clocks. The assumptions are checked as assertions there, so stimulus that
-breaks them fails the run. A watchdog fails the run when a port with requests
-in flight sees no response for 2,000 clocks. In that run the oldest request of
-a port waited 33 clocks at most, against the bound of 40.
+Until the progress proof decides, progress is checked only in simulation,
+because a wait of 40 clocks is beyond the bmc depth. The proof leaves out the
+invalidation walk, release of a slot, watermark holds, error responses, reset
+in mid-traffic (simulation only), more than one lookup bank, and the build
+sizes.
 
-The proof leaves out the invalidation walk, release of a slot, watermark holds,
-error responses, reset in mid-traffic (simulation only), more than one lookup
-bank, and the build sizes.
+Bank scheduler
+--------------
+
+The harness ``pdl_bsch_formal`` instantiates pdl_bsch through its parameters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Harness
+     - Note
+   * - Banks
+     - 2
+     -
+   * - Read lanes
+     - 2 (one lookup bank)
+     -
+   * - Contexts
+     - 2
+     - the write pool does not elaborate with one context
+   * - StageDepth
+     - 4
+     -
+   * - PoolDepth
+     - 8
+     - at least the bank drain mark of 6
+   * - AgeLimit
+     - 8 clocks
+     -
+   * - DrainMark, LowMark
+     - 6, 2
+     - the build values
+   * - Read queue per bank
+     - 2
+     -
+   * - Address, tag and data bits
+     - 2 low bits free, a mark bit, the rest zero
+     - only 2 data bits are followed
+
+The environment follows these rules:
+
+- Requests are held until taken, and writes name a context of the build.
+- A bank is on before anything for it is offered, and it stays on while a
+  request for it is offered or it is not idle, as the power manager
+  guarantees.
+- At most one write and one read after reset carry the mark bit (the top
+  address bit). A marked read also has the top tag bit set, and no other read
+  has it. The solver chooses which write and which read are marked, so every
+  accepted request is covered.
+- For the read bound only, writes are limited to one word in two clocks, with
+  bursts of two words: a credit of one a clock up to four, and two credits a
+  word.
+- ``commit_pending_i``, the bank read data and all other traffic are free.
+- Reset is asserted in the first clock only.
+
+The properties follow the marked write and the marked read:
+
+- ``p_wr_once`` and ``p_wr_place``: the marked write reaches a bank port
+  exactly once, at its own bank and address with its own data, and only after
+  it was accepted.
+- ``p_wr_bound``: it is on its bank port at most StageDepth + AgeLimit +
+  PoolDepth + 2 clocks after the clock it was accepted, which is 22 clocks in
+  the harness and 86 clocks at the build values (StageDepth 4, PoolDepth 16,
+  AgeLimit 64). This is the bound given in Microarchitecture notes, Bank
+  scheduler, Bounds.
+- ``p_rd_once`` and ``p_rd_place``: the marked read reaches a bank port exactly
+  once, at its own bank and address.
+- ``p_rsp_time``, ``p_rsp_word`` and ``p_rsp_due``: its response comes exactly
+  once, on its own lane, 4 clocks after the bank access, with its own tag and
+  the word the bank returned 2 clocks after the access.
+- ``p_rd_bound``: the marked read is on its bank port at most
+  (2 + RdQueueDepth) x 4 x (banks) clocks after it was
+  accepted, under the write rate limit above, which is 32 clocks in the
+  harness. The figure allows each read that can be ahead of it (two in its lane
+  skid and the bank read queue) two clocks a bank for the return lane and two
+  for the bank's writes. It is our choice, not a bound that the design
+  documents state, because a read has no age and waits while the writes to its
+  bank stay urgent. This proof has not decided.
+
+The write bound is proved with a progress measure (``h_rank_wr``). While the
+marked write is in the staging queue, its wait plus its offset from the head,
+plus one while the pool is full, is at most StageDepth, because the queue
+moves one word a clock and a full pool is at its drain mark and issues in the
+same clock. Once it is in the pool, its wait plus the number of valid entries
+that arrived before it is at most AgeLimit + PoolDepth - 1, because once it is
+old an entry ahead of it or the write itself is issued every clock. The
+measure also needs every bank that holds a write to stay on. This gives 16
+clocks at the harness sizes, inside the 22 of ``p_wr_bound``.
+
+The helper invariants (``h_pool``, ``h_wr``, ``h_rd``) give the staging queue,
+pool, read queue and skid pointers against their counts and valid bits, the
+pool's arrival order (irreflexive, total and transitive over valid entries,
+with older entries never younger in age), the per-bank counts and drain flags,
+and the one place where each marked request is held with its bank, address,
+data, lane, tag and age.
+
+``make -C formal bsch-sim`` builds the harness with ``tb_pdl_bsch_formal`` and
+runs 200,000 clocks at seed 7201 with four banks, so the read bound there is
+64 clocks. Reset is applied every 1,000 clocks, which gives 200
+runs with one marked write and one marked read each. Write and read traffic,
+bank power, commit requests and read data are random within the rules above,
+and one traffic mode sends nearly all writes and reads to bank 0. The helper
+invariants and the progress measure are checked there as well. The run ends
+with 200 marked writes and 200 marked reads completed, and the longest waits
+for the bank port were 10 clocks for a write (bound 22) and 18 clocks for a
+read (bound 64).
+
+Cover statements reach a bank and the pool both at their drain marks (step
+10), a marked read answered after waiting more than 4 clocks for its bank
+(step 12), and a marked write on its bank port after waiting more than 8
+clocks (step 13). The cover task runs without the write rate rule.
+
+We checked that the properties can fail with deliberate test bugs, each
+applied to a copy of the RTL in the build folder, never in the product. The
+first two ran as bounded checks (smtbmc yices) without the helper invariants:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Caught by
+   * - The pool keeps an entry valid after issuing it (pdl_bsch_pool)
+     - ``p_wr_once`` at step 7
+   * - The return lane takes the tag of the stage before (pdl_bsch_ret)
+     - ``p_rsp_time`` and ``p_rsp_word`` at step 10
+   * - Old pool entries are not urgent (pdl_bsch_pool)
+     - not caught on the current harness and RTL: the simulation run saw a longest write wait of 21 clocks against the bound of 22, and a bounded formal check (abc bmc3), which needs 23 steps, reached step 17 and did not finish within 8 minutes. In an earlier run with 8 banks, before the latest scheduler change, ``a_wr_bound`` fired in simulation about 12,200 clocks in.
+
+The write bound does not cover a bank that is off while its write waits, which
+the environment rules out. The proof leaves out reset in mid-traffic
+(simulation only), more than one lookup bank, and the build sizes.

@@ -63,9 +63,9 @@ Results
 All figures come from ``make pnr`` (``syn/pnr.sh cmp``), run once with
 ``NUM_CORES=4`` on a shared machine. They, and every figure of the reduced
 build below, were measured on the RTL as it stood before the latest changes
-to ``pdl_cmp``, ``pdl_bsch`` (its new write pool) and ``pdl_pwr``, and must be
-measured again. The sign-off figures are read from the
-routed design with extracted parasitics.
+to ``pdl_cmp``, ``pdl_pack``, ``pdl_bsch``, ``pdl_pwr`` and ``pdl_rfc``, and
+must be measured again. The sign-off figures are read from the routed design
+with extracted parasitics.
 
 .. list-table::
    :header-rows: 1

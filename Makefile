@@ -13,7 +13,7 @@ ci:
 	$(MAKE) coverage
 	$(MAKE) mutants formal
 
-.PHONY: all ci lint elab test coverage model formal mutants synth clean
+.PHONY: all ci lint elab test coverage model formal mutants synth pnr clean
 
 all: lint elab test
 
@@ -56,6 +56,12 @@ synth: $(addprefix synth-,$(BUILDS))
 
 synth-%:
 	syn/synth.sh $*
+
+# LAYOUT AND GATE-LEVEL CHECKS (outside CI)
+pnr:
+	syn/pnr.sh cmp
+	syn/synth.sh layout
+	dv/gate/run.sh
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -34,9 +34,11 @@ COV_VFLAGS := --coverage-line --coverage-user +define+PDL_COVERAGE $(ROOT)/dv/sc
 
 define_small :=
 define_large := +define+PDL_BUILD_LARGE
+define_layout := +define+PDL_BUILD_LAYOUT
 
 size_small := 1920 1088
 size_large := 3840 2176
+size_layout := 640 368
 
 .PHONY: top-build top-content top-test top-run
 

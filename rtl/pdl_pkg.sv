@@ -59,7 +59,7 @@ package pdl_pkg;
       PackOutDepth: 8
   };
 
-  // Layout build: the small build's units at sizes the layout flow can route.
+  // Layout build: the small build's units at reduced sizes.
   // Cache data, tags, reorder buffers and write data still exceed 4,096 bits,
   // so they stay on macros.
   localparam pdl_cfg_t CfgLayout = '{

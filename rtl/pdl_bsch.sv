@@ -243,6 +243,7 @@ module pdl_bsch
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_low_req;
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_low_grant;
   logic [Cfg.NumBanks-1:0]                   bank_urgent;
+  logic [Cfg.NumBanks-1:0]                   bank_urgent_grant;
   logic [Cfg.NumBanks-1:0]                   bank_rd_taken;
 
   always_comb begin
@@ -284,25 +285,26 @@ module pdl_bsch
       .DrainMark(DrainMark),
       .LowMark  (LowMark)
   ) u_pool (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .push_i          (stage_pop),
-      .push_bank_i     (BankIdxW'(stage_head.word.bank)),
-      .push_addr_i     (stage_head.word.addr),
-      .push_ctx_i      (stage_head.word.ctx),
-      .push_age_i      (stage_head.age),
-      .push_data_i     (stage_head.word.data),
-      .full_o          (pool_full),
-      .commit_pending_i(commit_pending_i),
-      .bank_on_i       (bank_on_i),
-      .rd_taken_i      (bank_rd_taken),
-      .bank_urgent_o   (bank_urgent),
-      .bank_held_o     (bank_pool_held),
-      .issue_o         (issue),
-      .issue_bank_o    (issue_bank),
-      .issue_addr_o    (issue_addr),
-      .issue_ctx_o     (issue_ctx),
-      .wdata_o         (pool_wdata)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .push_i             (stage_pop),
+      .push_bank_i        (BankIdxW'(stage_head.word.bank)),
+      .push_addr_i        (stage_head.word.addr),
+      .push_ctx_i         (stage_head.word.ctx),
+      .push_age_i         (stage_head.age),
+      .push_data_i        (stage_head.word.data),
+      .full_o             (pool_full),
+      .commit_pending_i   (commit_pending_i),
+      .bank_on_i          (bank_on_i),
+      .rd_taken_i         (bank_rd_taken),
+      .bank_urgent_o      (bank_urgent),
+      .bank_urgent_grant_o(bank_urgent_grant),
+      .bank_held_o        (bank_pool_held),
+      .issue_o            (issue),
+      .issue_bank_o       (issue_bank),
+      .issue_addr_o       (issue_addr),
+      .issue_ctx_o        (issue_ctx),
+      .wdata_o            (pool_wdata)
   );
 
   always_comb begin
@@ -313,12 +315,13 @@ module pdl_bsch
 
   // READ ISSUE AT LOW PRIORITY
   // Lanes with no normal request go to banks with urgent writes that are not
-  // writing this clock.
+  // writing this clock. The pool's urgent choice stands for its issue here,
+  // because a bank with urgent writes can only lose to an urgent write.
   always_comb begin
     for (int l = 0; l < NumRdLanes; l++) begin
       for (int b = 0; b < Cfg.NumBanks; b++) begin
         lane_low_req[l][b] = bank_rd_want[b] && (bank_rd_lane[b] == LaneW'(l)) && bank_urgent[b]
-            && !bank_wr_grant[b] && (lane_req[l] == '0);
+            && !bank_urgent_grant[b] && (lane_req[l] == '0);
       end
     end
     for (int b = 0; b < Cfg.NumBanks; b++) begin

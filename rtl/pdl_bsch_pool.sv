@@ -28,6 +28,7 @@ module pdl_bsch_pool
     input logic [Cfg.NumBanks-1:0] rd_taken_i,  // bank reads this clock at normal priority
 
     output logic [Cfg.NumBanks-1:0] bank_urgent_o,
+    output logic [Cfg.NumBanks-1:0] bank_urgent_grant_o,  // urgent write issued this clock
     output logic [Cfg.NumBanks-1:0] bank_held_o,
 
     // Write issued this clock, data on wdata_o in the next clock
@@ -125,6 +126,26 @@ module pdl_bsch_pool
         issue_bank_o = issue_bank_o | bank_q[e];
         issue_addr_o = issue_addr_o | addr_q[e];
         issue_ctx_o  = issue_ctx_o | ctx_q[e];
+      end
+    end
+  end
+
+  // URGENT CHOICE
+  // When an urgent write of a powered bank waits, the pick above is the oldest
+  // of these whatever the reads do. Giving its bank from registered state alone
+  // keeps the low-priority read lanes off the path through the read arbiters.
+  logic [PoolDepth-1:0] urgent_on;
+  logic [PoolDepth-1:0] urgent_pick;
+
+  always_comb begin
+    urgent_on = urgent & entry_on;
+    for (int e = 0; e < PoolDepth; e++) begin
+      urgent_pick[e] = urgent_on[e] && ((urgent_on & ahead_q[e]) == '0);
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_urgent_grant_o[b] = 1'b0;
+      for (int e = 0; e < PoolDepth; e++) begin
+        bank_urgent_grant_o[b] = bank_urgent_grant_o[b] || (urgent_pick[e] && (32'(bank_q[e]) == b));
       end
     end
   end
@@ -256,6 +277,8 @@ module pdl_bsch_pool
   a_urgent_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (|(eligible & urgent)) |-> ((pick & ~urgent) == '0));
+  a_urgent_grant_is_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|urgent_on) |-> (urgent_pick == pick));
   a_urgent_issues :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|(urgent & entry_on)) |-> issue_o);
 `endif

@@ -14,7 +14,14 @@ Flow settings
 -------------
 
 We use the slang front end with ``SYNTH_ARGS = -noabc`` and an empty adder map,
-so adders come from the flow's own Kogge-Stone map. Synthesis maps to the RVT
+so adders come from the flow's own Kogge-Stone map. Synthesis keeps the module
+hierarchy (``SYNTH_HIERARCHICAL = 1``), so ABC maps one module at a time
+instead of the flat design, and it maps with ABC's single delay-targeted pass
+(``ABC_AREA = 1``: ``map`` with the clock period as its delay target, then
+buffering and sizing) rather than the five rounds of the speed script. The
+slang front end gives every instance its own module, so repeated units (bank
+queues, lookup banks, port ingresses) are mapped once per instance. The
+netlist keeps the hierarchy, and the timing below is of that netlist. Synthesis maps to the RVT
 cells of the slow corner (``CORNER = WC``). ``CORNERS = WC BC`` and the macro
 Liberty files are listed for both corners, because the ASAP7 macros have one
 timing view only. The macro LEF and Liberty files are those of the three macros
@@ -77,13 +84,13 @@ write to a one-port macro leaves its output unchanged.
      - ``fakeregfile_32x46``, 4 side by side
      - 4 / 4
      - 16 / 32
-   * - Write data (``pdl_bsch``)
+   * - Write pool (``pdl_bsch_pool``)
      - 1R1W
-     - 224 x 128
-     - 256 x 128
-     - ``fakeregfile_128x64``, 2 rows of 2
-     - 4 / 4
-     - 4 / 4
+     - 16 x 128
+     - 16 x 128
+     - flops (4,096 bits or less)
+     - none
+     - none
    * - Address-word cache (``pdl_loc_awc``, one per bank)
      - 1R1W
      - 32 x 128

@@ -82,6 +82,8 @@ Weaknesses
   reached only by a geometry beyond the build, which also sets GEOM_ERR, so no
   test shows it alone. No test holds four pictures at the chain bound with a
   long wake latency.
+* pdl_bsch: no test makes a write reach the write pool with its staged age
+  already at the limit, so that arm of the pool's age update is not covered.
 * pdl_pwr: the arm where a release waits for its banks to go idle is not taken
   at the top level, because pdl_regs starts the power step only after the
   cache invalidation walk, when the bank queues have drained.
@@ -124,6 +126,14 @@ Weaknesses
 Not built yet
 -------------
 
-* ``make coverage`` with the 90% line and branch goal and its exclusions. The
-  functional cover points exist (``make -C dv cov``) but are not a CI gate.
-* ``make pnr`` and the gate-level run of the synthesized netlist.
+* ``make pnr`` lays out one unit only, pdl_cmp of the small build. Neither
+  build, nor the reduced build ``pdl_rfc_layout`` (364,503 cells after
+  synthesis), can go through the layout flow whole, and one full-size lookup
+  bank (pdl_rc_bank, 62,393 cells) and the other units have not been laid out.
+* The gate-level top-level test (``rd_errors``, seed 5101, on the
+  ``pdl_rfc_layout`` netlist in Verilator) has not run. Verilator needed more
+  than 7 GB for the flattened netlist and was stopped, so ``dv/gate/run.sh``
+  and ``make pnr`` fail at that step.
+* The layout figures of pdl_cmp and the ``pdl_rfc_layout`` netlist predate the
+  latest changes to pdl_cmp, pdl_pack, pdl_bsch, pdl_pwr and pdl_rfc, and must
+  be measured again.

@@ -54,11 +54,14 @@ make ci
 ```
 
 runs `lint` (Verilator -Wall and slang on both builds), `elab` (Yosys checks for
-latches, combinational loops, undriven and multiply driven nets) and `test`
-(every unit testbench and the top-level test list on both builds). `.ci/run`
+latches, combinational loops, undriven and multiply driven nets), `test` (every
+unit testbench and the top-level test lists on both builds, on models built with
+line coverage), `coverage` (the 90% line and branch gate and the test plan's
+cover points, from the data of those same runs), `mutants` (the mutant table)
+and `formal` (the SymbiYosys proofs and their simulation runs). `.ci/run`
 installs the packages the tests need (ffmpeg for the test content) and calls
-`make ci`. Verilator 5.052, slang and Yosys with `read_slang` must be on the
-path.
+`make ci`. Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys must
+be on the path.
 
 ## Measured results
 
@@ -66,22 +69,40 @@ path.
 |---|---|---|---|
 | Writer wake stalls over 16 pictures, 1920x1080, wake latency 4,096 | 0 | 0 | `make test` (`pwr_target1`) |
 | Bank-on cycles against ideal over the same sequence | within 5% | +0.95% | `make test` (`pwr_target1`) |
-| Bank word reads, cache disabled / enabled, smooth motion trace | at least 2 | 3.46 small, 3.74 large | `make test` (`rd_trace_smooth`) |
-| The same for independent random vectors | reported only | 1.82 small, 1.98 large | `make test` (`rd_trace_random`) |
+| Bank word reads, cache disabled / enabled, smooth motion trace, 640x360 | at least 2 | 3.46 small, 3.74 large | `make test` (`rd_trace_smooth`) |
+| The same over CTU rows 1 to 4 of a 1920x1080 8-bit (small) and 3840x2160 10-bit (large) reference pair | at least 2 | 3.55 small, 3.68 large | `make test` (`rd_trace_full`) |
+| The same for independent random vectors, 640x360 | reported only | 1.82 small, 1.98 large | `make test` (`rd_trace_random`) |
 | Latency of a head hit, every port active | at most 8 clocks | 7 clocks | `make test` (`rd_hit_latency`, `rd_dr17`) |
+| Lookups per clock, all hits, every port active, requests spread over the lookup banks | 2 small, 4 large | 2.000 small, 4.000 large | `make -C dv/unit/rc test` (`lookup_rate_hits`) |
+| The same with random blocks | 2 small, 4 large | 1.981 small, 3.946 large (missed) | `make -C dv/unit/rc test` (`lookup_rate_hits.random`) |
 | Lookups per clock at a 50% miss rate | 2 small, 4 large | 1.86 small, 3.75 large (missed) | `make -C dv/unit/rc test` (`lookup_rate`) |
-| Slow-corner setup slack at 333 MHz, small build | at least 0 | +368 ps, on older RTL | `make synth-small` |
-| CI run time (lint, elab, test, mutants, formal) | about 10 minutes | 12 minutes on 8 cores, 80 CPU-minutes; lint, elab and test alone 7 minutes | `.ci/run` (`make ci`) |
+| Lookups per clock on the smooth trace, cache enabled | reported only | 640x360: 1.52 small, 2.96 large; full-size band: 1.55 small, 2.79 large | `make test` (`rd_trace_smooth`, `rd_trace_full`) |
+| Write port rate, noisy testsrc2 640x368 | 1 beat per clock | 1.000 small; 0.908 large, which is what the banks allow for that 10-bit content | `make test` (`wr_rate`) |
+| Write port rate, full-range blocks | 1 beat per clock | 0.906 small, 0.731 large (banks allow 0.906 and 0.730) | `make test` (`wr_rate`) |
+| Line and branch coverage of `rtl/`, both builds, unit and top-level tests | at least 90% each | lines 1,148 of 1,148 (100%), branches 942 of 944 (99.8%), 5 exclusions; 99 of 99 cover-point bins | `make coverage` |
+@@SYNTH@@
+@@MUT@@
+| CI run time (`make ci`) | about 30 minutes on 8 cores | @@CI@@ | `.ci/run` |
 
-The large build has not finished synthesis, and neither layout has been run.
-These and the other open items are in `doc/known_issues.rst`.
+Synthesis, layout and the open items are described in `doc/synthesis.rst`,
+`doc/layout.rst` and `doc/known_issues.rst`.
+
+## Proofs
+
+`make formal` proves, at small sizes with SymbiYosys, the power manager's
+gating rule (abc pdr), the read cache's in-order responses and in-flight limit
+(k-induction, depths 4 and 8), and the bank scheduler's exactly-once delivery
+of a write and a read and its write bound (k-induction). The same properties
+run as concurrent assertions in Verilator. The read cache's progress and the
+scheduler's read bound are undecided and are kept in `make -C formal open`.
 
 ## Other targets
 
 | Target | What it runs |
 |---|---|
-| `make mutants` | the mutant table in `mutants/` for the units listed in `mutants/ci_units` |
-| `make formal` | SymbiYosys proofs of the power manager's gating rule and the read cache's ordering at small sizes, and the same properties in Verilator |
+| `make coverage` | line and branch coverage of `rtl/` and the test plan's cover-point bins over the runs of `make test`, against the 90% goals (see `doc/coverage.rst`) |
+| `make mutants` | the mutant table in `mutants/` (deliberate test bugs applied to copies) for the units listed in `mutants/ci_units` |
+| `make formal` | the proofs above and their simulation runs |
 | `make model` | the Murphi models of the cache protocol (needs the `rumur` package) |
-| `make synth` | ASAP7 synthesis and slow-corner timing of both builds |
-| `make -C dv cov` | functional coverage of the top-level test lists |
+| `make synth` | ASAP7 synthesis and slow-corner timing of both builds (see `doc/synthesis.rst`) |
+| `make pnr` | the OpenROAD layout flow on ASAP7 for the units laid out so far, synthesis of the reduced layout build, and the gate-level checks (see `doc/layout.rst`) |

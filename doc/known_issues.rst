@@ -33,9 +33,9 @@ Missed figures
    * - Read bound of pdl_bsch
      - 18 clocks at most in simulation (``make -C formal bsch-sim``, seed 7201)
      - A read has no age, so reads of a bank are bounded only while the writes to that bank leave it clocks. The formal read bound, under a write rate of one word in two clocks, is undecided (``make -C formal bsch-open``, abc pdr stopped at frame 14 after 16 minutes).
-   * - CI run time of ten minutes
-     - 12 minutes on 8 cores, 80 CPU-minutes (``make ci``)
-     - The target-1 run alone is about 3.9 million clocks, and the mutants rebuild a top-level model each. On a two-core machine the run takes far longer.
+   * - CI run time of about 30 minutes on 8 cores
+     - 58 minutes on 8 cores shared with two synthesis runs, 217 CPU-minutes (``.ci/run``)
+     - The top-level models are built with line coverage, which makes their compilation several times longer, the target-1 run alone is about 3.9 million clocks, and each top-level mutant builds a model of its own (the mutants took 17 minutes). At 217 CPU-minutes a two-core machine would need close to two hours; this was not run.
 
 Failing tests
 -------------
@@ -45,20 +45,19 @@ None of the listed tests fails.
 Mutants
 -------
 
-The units whose rows all fail their tests or are waived run in ``make
-mutants`` (``mutants/ci_units``): pack, regs, loc, dcmp, bsch and rc. The
-others wait for new tests.
+All eight units are listed in ``mutants/ci_units``, and ``make mutants`` runs
+the 30 rows of the table. In the last run 26 rows were killed, M05 and M12
+survived and are waived as equivalent, each with its argument in
+``mutants/waived``, and M01 and M03 are gone.
 
-* M02 and M03 (pdl_cmp) survive ``pwr_release_rowstart``. Both touch the
-  compressor's record of beats whose slot was ALLOCATED while they were in the
-  pipeline. M03 looks equivalent, because such a beat is discarded in the
-  clock after its slot leaves ALLOCATED, but this has not been proved. M02
-  matters only for a beat accepted before its slot was allocated and released
-  again while the beat was stalled, which no test reaches.
-* M14 (pdl_pwr) survives ``pwr_release_waking``. It only delays the power-down
-  of an unused bank while another slot's release runs, and no test times that.
-* M15 (pdl_pwr) cannot be applied, because its line now occurs twice in
-  ``pdl_pwr.sv``.
+* M01 and M03 (pdl_cmp) name lines of the compressor's busy report to the
+  packer, which was removed because the compressor discards a beat of a
+  released slot in the next clock and the release never waited on the report.
+* M05 (pdl_pack) and M12 (pdl_bsch) stay waived by argument. eqy could not
+  prove them: it proves one partition at a time with every matched net free,
+  and both mutants are hidden only by an invariant that holds from reset. A
+  small model of M05 failed at its first step, and on the whole packer eqy
+  made 14,917 partitions and was stopped.
 
 Weaknesses
 ----------

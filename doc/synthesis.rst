@@ -114,11 +114,10 @@ by the shipped simulation.
 Results
 -------
 
-All figures come from ``make synth``, which runs ``syn/synth.sh small`` and
-``syn/synth.sh large``. Area is the Liberty area of the cells and macros.
-Timing is at the slow corner with ideal clocks and no wire parasitics. The
-macro counts in the mapping table were also read from an elaboration of both
-builds with the macros defined.
+All figures come from ``make synth`` (``syn/synth.sh small`` and
+``syn/synth.sh large``). Area is the Liberty area of the cells and macros.
+Timing is at the slow corner with ideal clocks and no wire parasitics, with
+the port delays of ``syn/constraint.sdc``.
 
 .. list-table::
    :header-rows: 1
@@ -126,21 +125,24 @@ builds with the macros defined.
    * - Build
      - Cells
      - Flops
-     - Area (um2)
+     - Cell area (um2)
      - Macro area (um2)
      - Setup WNS (ps)
      - Setup TNS (ps)
      - Failing endpoints
+     - Synthesis run time
    * - ``pdl_rfc_small``
-     - 568,337
-     - 83,448
-     - 104,115
-     - 29,663
-     - +368.0
-     - 0
-     - 0
+     - 585,281
+     - 83,257
+     - 77,640
+     - 28,523
+     - -329.5
+     - -63,029
+     - 523
+     - 25 minutes
    * - ``pdl_rfc_large``
-     - not finished
+     - not measured on the current RTL
+     -
      -
      -
      -
@@ -148,64 +150,125 @@ builds with the macros defined.
      -
      -
 
-The small-build figures were measured on the RTL as it stood before the latest
-changes to ``pdl_cmp``, ``pdl_pack``, ``pdl_pwr``, ``pdl_regs``, ``pdl_rc``,
-``pdl_rc_ingress`` and ``pdl_rc_bank``, and must be measured again. The large
-build has not finished synthesis (see Run time).
+The small build was synthesized on the current RTL. The large build's run on
+the same flow settings had reached the last modules after 80 minutes, on RTL
+older than the scheduler change below, when this table was written, so no
+large-build figure is given. The run times were measured on a machine shared
+with other builds. Hold is reported by ``syn/sta.tcl`` as well but means
+little before the clock tree is built.
 
-Hold is reported as well but means little before the clock tree is built.
-
-Worst paths
------------
-
-The small build meets 3.0 ns with a worst setup slack of +368 ps. Its
-tightest paths are:
+Per unit, small build (``build/syn/small/units.rst``, written by
+``syn/unit_table.py`` from the flow's cell report):
 
 .. list-table::
    :header-rows: 1
 
-   * - Path
-     - Slack (ps)
-     - Where
-   * - ``rd_req_i`` to the read-request counter in ``pdl_regs_cnt``
-     - +368
-     - The accepted requests are summed without a register (``pdl_rc.sv``
-       line 327) and added to a 32-bit counter in the same clock
-       (``pdl_regs_cnt.sv`` line 60). The 600 ps input delay is part of it.
-   * - ``rd_req_i`` to the reply index in ``pdl_rc_ingress``
-     - +500
-     - From the request fields into ``rep_idx_q``.
-   * - ``l3_hit_q`` to the cache data macro address pins
-     - +527
-     - Fan-out only. The address mux (``pdl_rc_bank.sv`` line 518) drives
-       30 macros (150 fF per address bit), which synthesis leaves unbuffered.
-   * - Write arbiter to the write-data register file read address
-     - +1,069
-     - 36 levels through the bank grant and the address sum
-       (``pdl_bsch.sv`` lines 334 to 338).
+   * - Unit
+     - Cells
+     - Flops
+     - Cell area (um2)
+     - Macros
+     - Macro area (um2)
+   * - ``u_bsch``
+     - 112,701
+     - 14,594
+     - 14,483
+     - none
+     - 0
+   * - ``u_cmp``
+     - 7,580
+     - 1,094
+     - 1,007
+     - none
+     - 0
+   * - ``u_dcmp``
+     - 44,653
+     - 6,560
+     - 5,765
+     - none
+     - 0
+   * - ``u_loc``
+     - 160,047
+     - 24,423
+     - 21,588
+     - none
+     - 0
+   * - ``u_pack``
+     - 34,611
+     - 4,756
+     - 4,622
+     - none
+     - 0
+   * - ``u_pwr``
+     - 14,527
+     - 1,127
+     - 1,726
+     - none
+     - 0
+   * - ``u_rc``
+     - 193,223
+     - 28,638
+     - 26,181
+     - 60 x fakeram7_256x32, 24 x fakeregfile_128x64, 16 x fakeregfile_32x46
+     - 28,523
+   * - ``u_regs``
+     - 17,429
+     - 2,015
+     - 2,216
+     - none
+     - 0
+   * - ``top level``
+     - 410
+     - 50
+     - 52
+     - none
+     - 0
+   * - total
+     - 585,181
+     - 83,257
+     - 77,640
+     - 
+     - 28,523
 
-No path failed in that run, so no case was raised against a unit. Placement
-will add wire delay to all of these paths. The counter path is the first
-candidate for a register stage, on the summed count in ``pdl_rc`` or on the
-increment in ``pdl_regs_cnt``. Either stage makes the counter lag the port by
-one clock. The cache data address and enable nets reach 30 macros (35 in the
-large build), so the macros of one bank must be placed together or the address
-register must be duplicated per column.
+Worst paths
+-----------
+
+The small build fails 3.0 ns by 329.5 ps before placement. Every failing
+endpoint is in the bank scheduler: a context's commit flag makes its writes
+urgent in the write pool, the urgent banks leave the normal read arbiters, the
+pool's choice follows the read grants, and the low-priority read grants of the
+banks with urgent writes then pop the read queues, all in one clock. A first
+run on this RTL failed by 648 ps. Giving the low-priority read lanes the
+pool's urgent choice, which depends on registered state only, recovered 318
+ps without changing the order of issue. The rest needs the read grant split
+from the write choice by a register stage, which is not done.
+
+Named paths, small build, current RTL (``syn/sta.tcl``, ``named path`` lines
+of ``build/syn/small/report.txt``):
+
+@@NAMED@@
+
+The read port's ready depends on the request in the same clock (the check,
+the bank choice and the lookup bank's grant), because an idle port is ready
+only in the clock its lookup bank grants. With ABC's speed script on the
+earlier RTL of the same cache, this path met with +63 ps. With the delay-
+targeted pass of the current flow it misses by 1 ps. It must fit the 600 ps
+input and 600 ps output budgets together, so it has no margin for wires.
 
 Run time
 --------
 
-The flow maps the flat design in one ABC run. On the small build, ABC's
-speed script took about 50 minutes of the 58-minute synthesis on a shared
-machine, with 416,000 gates going in. The large build gives ABC 825,000 gates,
-and its run had not finished after 95 minutes. ABC's area script
-(``ABC_AREA = 1``) is not an alternative here, because it ran out of memory at
-8.6 GB on the small build. Hierarchical synthesis (``SYNTH_HIERARCHICAL = 1``)
-was started on the small build but stopped before it finished.
+With the unit hierarchy kept, ABC maps each module on its own, and the small
+build's synthesis took 25 minutes with the delay-targeted pass. The speed
+script took 1 hour 57 minutes on the same hierarchy on a busy machine, most of
+it in the two lookup banks (about 25 minutes each). The earlier flat run of
+the large build (about 825,000 gates in one ABC run) did not finish in 95
+minutes.
 
 Limits
 ------
 
 - Nothing is placed, so the slack above has no wire delay and no clock skew.
 - The macro Liberty files have one timing view, used at both corners.
-- ``make pnr`` has not been run on either build.
+- The large build has not been timed on the current RTL.
+- ``make pnr`` lays out single units only (see the layout notes).

@@ -54,6 +54,45 @@ puts $report "worst setup path to an output port"
 close $report
 report_checks -path_delay max -to [all_outputs] -format summary >> $::env(REPORT)
 
+# NAMED PATHS
+# Each is reported as the worst path of its group, and a missing group fails.
+proc named_path {title args} {
+  set report [open $::env(REPORT) a]
+  puts $report "named path: $title"
+  close $report
+  if {[catch {report_checks -path_delay max {*}$args -format summary >> $::env(REPORT)} err]} {
+    puts stderr "named path '$title': $err"
+    exit 1
+  }
+}
+proc matching {objects pattern} {
+  set found {}
+  foreach object $objects {
+    if {[regexp $pattern [get_full_name $object]]} {
+      lappend found $object
+    }
+  }
+  return $found
+}
+set rd_ready [get_ports rd_req_ready_o*]
+set wr_ready [get_ports wr_ready_o]
+set counters [matching [all_registers -data_pins] {u_cnt/count_o}]
+set table_rows [matching [all_registers -clock_pins] {u_table/committed_q}]
+set macros [get_cells -hierarchical -filter "ref_name == fakeram7_256x32"]
+set data_addr [matching [get_pins -of_objects $macros -filter "direction == input"] {u_data/.*addr_in}]
+foreach {name objects} [list rd_ready $rd_ready wr_ready $wr_ready counters $counters \
+    table_rows $table_rows data_addr $data_addr] {
+  if {[llength $objects] == 0} {
+    puts stderr "named path group $name is empty"
+    exit 1
+  }
+}
+named_path "read port valid and request to ready" -to $rd_ready
+named_path "write port ready" -to $wr_ready
+named_path "request counts into the counters" -to $counters
+named_path "committed-row bitmap to its readers" -from $table_rows
+named_path "cache data address to the macros" -to $data_addr
+
 # WORST PATHS IN FULL
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $::env(PATHS)

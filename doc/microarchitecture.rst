@@ -145,7 +145,11 @@ without urgent writes asks at normal priority. A bank with urgent writes asks
 at low priority, after the pool has chosen its write, and only for a lane that
 no bank asks for at normal priority. So a bank whose read loses its lane can
 still issue a write in that clock, and a bank whose urgent write loses the pool
-choice can still read. Read data comes back two clocks after the access and is
+choice can still read. The low-priority requests take the pool's urgent choice
+(the oldest urgent write of a powered bank), not its final pick. The two are
+the same whenever a bank with urgent writes could lose, and the urgent choice
+depends on registered state only, so the low-priority grants do not wait for
+the normal read grants. Read data comes back two clocks after the access and is
 carried to its lane through two multiplexer stages.
 
 ``ctx_wr_pending_o`` tells the packer when a context has no write left to

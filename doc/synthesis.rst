@@ -246,7 +246,32 @@ from the write choice by a register stage, which is not done.
 Named paths, small build, current RTL (``syn/sta.tcl``, ``named path`` lines
 of ``build/syn/small/report.txt``):
 
-@@NAMED@@
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Worst endpoint
+     - Slack (ps)
+   * - Read port valid and request to ready (in to out, 600 ps budget at each end)
+     - ``rd_req_i`` to ``rd_req_ready_o[1]``
+     - -1.0
+   * - Write port ready through the scheduler, power manager and output queue
+     - from the compressor's skid register to ``wr_ready_o``
+     - +2,209.9
+   * - Request counts into the 32-bit counters
+     - ``rd_req_i`` to a counter of ``pdl_regs_cnt``
+     - +179.7
+   * - Committed-row bitmap to its readers (the packer's row query included)
+     - a committed bit to the watermark of its slot
+     - +2,521.3
+   * - Cache data address to its 30 macros per lookup bank
+     - ``l3_hit_q`` to a data macro's address pin
+     - +542.8
+
+The ten worst register-to-register endpoints are all in the bank scheduler's
+read queues (``count_o`` and ``rd_ptr_q`` of banks 24 to 27), from -329.5 ps to
+-286.8 ps, starting at the packer's commit flags. The write port's ready now
+comes from flops, so its old path through the stall chain is gone.
 
 The read port's ready depends on the request in the same clock (the check,
 the bank choice and the lookup bank's grant), because an idle port is ready

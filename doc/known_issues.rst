@@ -25,8 +25,8 @@ Missed figures
      - 1.000 small and 0.908 large with noisy testsrc2, 0.906 small and 0.731 large with full-range blocks (``make test``, test ``wr_rate``)
      - Each bank takes one word per clock and a picture writes into one bank at a time, so content of more than 128 bits per block (10-bit noise, full-range blocks) cannot go faster. These are the rates the banks allow for that content, and the test holds the port to them.
    * - Timing of both builds at 333 MHz before placement
-     - small: WNS -329.5 ps, 523 failing endpoints, all in pdl_bsch (``make synth-small``); large: not measured on the current RTL (``make synth-large``)
-     - The bank scheduler decides the normal read grants, the write pool's choice and the low-priority read grants in one clock. One restructuring (the pool's urgent choice from registered state) took the first run's -648 ps to -329.5 ps. Splitting the read grant from the write choice with a register stage is not done. The read port's ready path misses by 1 ps with the flow's delay-targeted ABC pass (+63 ps with the speed script on earlier RTL). The large build's synthesis on the same settings had not finished when this was written.
+     - small: WNS -329.5 ps, 523 failing endpoints, all in pdl_bsch (``make synth-small``); large: WNS -907.4 ps on the RTL before the last scheduler change (``make synth-large``)
+     - The bank scheduler decides the normal read grants, the write pool's choice and the low-priority read grants in one clock. One restructuring (the pool's urgent choice from registered state) took the first run's -648 ps to -329.5 ps. Splitting the read grant from the write choice with a register stage is not done. The read port's ready path misses by 1 ps with the flow's delay-targeted ABC pass (+63 ps with the speed script on earlier RTL). The large build's read port ready path misses by 154.7 ps.
    * - Unbounded progress proof for pdl_rc
      - progress checked in simulation only (``make -C formal rc-sim``, seed 7101: longest wait 33 of 40 clocks)
      - Order and the in-flight limit are proved unbounded by k-induction (``make formal``). The progress proof (abc pdr, ``make -C formal rc-open``) was stopped undecided at frame 12 after 6 minutes with the order helpers assumed, and an earlier run without them at frame 24 after 35 minutes.

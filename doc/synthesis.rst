@@ -141,21 +141,24 @@ the port delays of ``syn/constraint.sdc``.
      - 523
      - 25 minutes
    * - ``pdl_rfc_large``
-     - not measured on the current RTL
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 1,149,840
+     - 144,141
+     - 147,932
+     - 68,237
+     - -907.4
+     - -753,859
+     - 1,470
+     - 61 minutes
 
-The small build was synthesized on the current RTL. The large build's run on
-the same flow settings had reached the last modules after 80 minutes, on RTL
-older than the scheduler change below, when this table was written, so no
-large-build figure is given. The run times were measured on a machine shared
-with other builds. Hold is reported by ``syn/sta.tcl`` as well but means
+The small build was synthesized on the current RTL. The large build was
+synthesized on the RTL just before the scheduler change described below, the
+one change since, which is why its scheduler paths fail by more. Its read
+port's ready path misses by 154.7 ps. The run times were measured on a machine
+shared with other builds. Hold is reported by ``syn/sta.tcl`` as well but means
 little before the clock tree is built.
+
+The large build uses 140 ``fakeram7_256x32``, 64 ``fakeregfile_128x64`` and 32
+``fakeregfile_32x46``, as in the mapping table.
 
 Per unit, small build (``build/syn/small/units.rst``, written by
 ``syn/unit_table.py`` from the flow's cell report):
@@ -295,5 +298,5 @@ Limits
 
 - Nothing is placed, so the slack above has no wire delay and no clock skew.
 - The macro Liberty files have one timing view, used at both corners.
-- The large build has not been timed on the current RTL.
+- The large build was timed on the RTL before the last scheduler change.
 - ``make pnr`` lays out single units only (see the layout notes).

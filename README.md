@@ -81,7 +81,7 @@ be on the path.
 | Write port rate, full-range blocks | 1 beat per clock | 0.906 small, 0.731 large (banks allow 0.906 and 0.730) | `make test` (`wr_rate`) |
 | Line and branch coverage of `rtl/`, both builds, unit and top-level tests | at least 90% each | lines 1,148 of 1,148 (100%), branches 942 of 944 (99.8%), 5 exclusions; 99 of 99 cover-point bins | `make coverage` |
 | Slow-corner setup slack at 333 MHz before placement, small build | at least 0 | -329.5 ps (missed, in the bank scheduler's issue path); synthesis 25 minutes | `make synth-small` |
-| The same, large build | at least 0 | not measured on the current RTL | `make synth-large` |
+| The same, large build | at least 0 | -907.4 ps (missed) on the RTL before the last scheduler change; synthesis 61 minutes | `make synth-large` |
 | Layout at 333 MHz, both corners | routed, no DRC, no negative slack | pdl_cmp only: routed, 0 DRC, setup +1,133 ps and hold +44.5 ps (slow), +1,508 ps and +37.2 ps (fast), on RTL before the latest write-path changes | `make pnr` |
 | Mutant table, 30 deliberate one-line test bugs | all killed, at most 2 waived | 26 killed, 2 waived as equivalent (M05, M12), 2 gone with their lines (M01, M03) | `make mutants` |
 | CI run time (`make ci`) | about 30 minutes on 8 cores | 58 minutes on 8 cores shared with two synthesis runs, 217 CPU-minutes | `.ci/run` |

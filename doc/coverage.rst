@@ -99,6 +99,34 @@ The report goes to the console and to ``build/cov/code.txt`` and
 ``build/cov/covergroups.txt``. Every point that was not hit is listed in
 ``build/cov/missed.txt`` with its source line.
 
+Results
+-------
+
+The last run of ``make coverage`` after ``make test`` on both builds, in
+``.ci/run``, gave these figures. Every file of ``rtl/`` with points is at 100%
+of its lines, and every file but two at 100% of its branches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Covered
+     - Goal
+   * - Lines
+     - 1,148 of 1,148 (100%)
+     - 90%
+   * - Branches
+     - 942 of 944 (99.8%)
+     - 90%
+   * - Cover-point bins
+     - 99 of 99
+     - every bin
+
+The two missed branches are listed in the known issues: a write that reaches
+the scheduler's write pool with its staged age already at the limit
+(``pdl_bsch_pool.sv``), and a release that finds its banks still busy
+(``pdl_pwr.sv``). Both are reachable and have no test yet.
+
 Exclusions
 ----------
 

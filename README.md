@@ -94,8 +94,9 @@ Synthesis, layout and the open items are described in `doc/synthesis.rst`,
 `make formal` proves, at small sizes with SymbiYosys, the power manager's
 gating rule (abc pdr), the read cache's in-order responses and in-flight limit
 (k-induction, depths 4 and 8), and the bank scheduler's exactly-once delivery
-of a write and a read and its write bound (k-induction). The same properties
-run as concurrent assertions in Verilator. The read cache's progress and the
+of a write and a read and its write bound (k-induction). The read cache's and
+the scheduler's properties also run as concurrent assertions in Verilator
+simulation harnesses; the power manager's proof has none. The read cache's progress and the
 scheduler's read bound are undecided and are kept in `make -C formal open`.
 
 ## Other targets

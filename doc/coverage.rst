@@ -113,7 +113,7 @@ of its lines, and every file but two at 100% of its branches.
      - Covered
      - Goal
    * - Lines
-     - 1,148 of 1,148 (100%)
+     - 1,156 of 1,156 (100%)
      - 90%
    * - Branches
      - 942 of 944 (99.8%)

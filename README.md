@@ -79,7 +79,7 @@ be on the path.
 | Lookups per clock on the smooth trace, cache enabled | reported only | 640x360: 1.52 small, 2.96 large; full-size band: 1.55 small, 2.79 large | `make test` (`rd_trace_smooth`, `rd_trace_full`) |
 | Write port rate, noisy testsrc2 640x368 | 1 beat per clock | 1.000 small; 0.908 large, which is what the banks allow for that 10-bit content | `make test` (`wr_rate`) |
 | Write port rate, full-range blocks | 1 beat per clock | 0.906 small, 0.731 large (banks allow 0.906 and 0.730) | `make test` (`wr_rate`) |
-| Line and branch coverage of `rtl/`, both builds, unit and top-level tests | at least 90% each | lines 1,148 of 1,148 (100%), branches 942 of 944 (99.8%), 5 exclusions; 99 of 99 cover-point bins | `make coverage` |
+| Line and branch coverage of `rtl/`, both builds, unit and top-level tests | at least 90% each | lines 1,156 of 1,156 (100%), branches 942 of 944 (99.8%), 5 exclusions; 99 of 99 cover-point bins | `make coverage` |
 | Slow-corner setup slack at 333 MHz before placement, small build | at least 0 | -329.5 ps (missed, in the bank scheduler's issue path); synthesis 25 minutes | `make synth-small` |
 | The same, large build | at least 0 | -907.4 ps (missed) on the RTL before the last scheduler change; synthesis 61 minutes | `make synth-large` |
 | Layout at 333 MHz, both corners | routed, no DRC, no negative slack | pdl_cmp only: routed, 0 DRC, setup +1,133 ps and hold +44.5 ps (slow), +1,508 ps and +37.2 ps (fast), on RTL before the latest write-path changes | `make pnr` |

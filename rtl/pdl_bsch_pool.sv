@@ -70,6 +70,24 @@ module pdl_bsch_pool
     end
   end
 
+  // SET HELPERS
+  function automatic logic [PoolDepth-1:0] oldest(input logic [PoolDepth-1:0] set,
+                                                  input logic [PoolDepth-1:0][PoolDepth-1:0] ahead);
+    for (int e = 0; e < PoolDepth; e++) begin
+      oldest[e] = set[e] && ((set & ahead[e]) == '0);
+    end
+  endfunction
+
+  function automatic logic [NumBanks-1:0] per_bank(input logic [PoolDepth-1:0] set,
+                                                   input logic [PoolDepth-1:0][BankIdxW-1:0] banks);
+    per_bank = '0;
+    for (int e = 0; e < PoolDepth; e++) begin
+      if (set[e]) begin
+        per_bank[banks[e]] = 1'b1;
+      end
+    end
+  endfunction
+
   // URGENCY
   // A write is urgent when it is old, its context has a commit waiting, or its
   // bank or the whole pool has reached its drain mark. Urgent writes go ahead
@@ -87,11 +105,8 @@ module pdl_bsch_pool
       urgent[e]         = valid_q[e] && (old[e] || pool_drain_q || bank_drain_q[bank_q[e]]
           || commit_pending_i[CtxIdxW'(ctx_q[e])]);
     end
+    bank_urgent_o = per_bank(urgent, bank_q);
     for (int b = 0; b < NumBanks; b++) begin
-      bank_urgent_o[b] = 1'b0;
-      for (int e = 0; e < PoolDepth; e++) begin
-        bank_urgent_o[b] = bank_urgent_o[b] || (urgent[e] && (32'(bank_q[e]) == b));
-      end
       bank_held_o[b] = (bank_count_q[b] != '0);
     end
   end
@@ -109,9 +124,7 @@ module pdl_bsch_pool
       eligible[e] = valid_q[e] && entry_on[e] && (urgent[e] || !entry_rd_taken[e]);
     end
     candidates = (|(eligible & urgent)) ? (eligible & urgent) : eligible;
-    for (int e = 0; e < PoolDepth; e++) begin
-      pick[e] = candidates[e] && ((candidates & ahead_q[e]) == '0);
-    end
+    pick = oldest(candidates, ahead_q);
   end
 
   always_comb begin
@@ -139,15 +152,8 @@ module pdl_bsch_pool
 
   always_comb begin
     urgent_on = urgent & entry_on;
-    for (int e = 0; e < PoolDepth; e++) begin
-      urgent_pick[e] = urgent_on[e] && ((urgent_on & ahead_q[e]) == '0);
-    end
-    for (int b = 0; b < NumBanks; b++) begin
-      bank_urgent_grant_o[b] = 1'b0;
-      for (int e = 0; e < PoolDepth; e++) begin
-        bank_urgent_grant_o[b] = bank_urgent_grant_o[b] || (urgent_pick[e] && (32'(bank_q[e]) == b));
-      end
-    end
+    urgent_pick = oldest(urgent_on, ahead_q);
+    bank_urgent_grant_o = per_bank(urgent_pick, bank_q);
   end
 
   // ENTRY UPDATE

@@ -60,6 +60,7 @@ synth-%:
 # LAYOUT AND GATE-LEVEL CHECKS (outside CI)
 pnr:
 	syn/pnr.sh cmp
+	syn/pnr.sh pwr
 	syn/synth.sh layout
 	dv/gate/run.sh
 

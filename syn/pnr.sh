@@ -2,13 +2,18 @@
 # Lays out one unit in the OpenROAD flow and reads its sign-off figures.
 set -euo pipefail
 
-unit=${1:?usage: syn/pnr.sh cmp}
+unit=${1:?usage: syn/pnr.sh UNIT (syn/config_UNIT.mk)}
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 work=$root/build/pnr/$unit
 config=$root/syn/config_$unit.mk
 flow=(make -C "$work" -f "$flow_home/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work"
   NUM_CORES="${NUM_CORES:-4}")
+
+if [ ! -f "$config" ]; then
+  echo "pnr: no config $config" >&2
+  exit 1
+fi
 
 # FLOW
 # The flow's make keeps finished steps, so a rerun starts at the first

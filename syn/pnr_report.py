@@ -43,6 +43,16 @@ def read_signoff(path):
     return figures
 
 
+def read_synth_cells(path):
+    # The last count is the whole design, with submodules when the hierarchy is kept
+    if not path.is_file():
+        fail(f"missing report {path}")
+    counts = re.findall(r"^\s*(\d+)\s+\S+\s+cells$", path.read_text(), re.MULTILINE)
+    if not counts:
+        fail(f"{path}: no cell count")
+    return int(counts[-1])
+
+
 def read_metric(path, name):
     if not path.is_file():
         fail(f"missing metrics {path}")
@@ -58,6 +68,7 @@ def main():
     reports = Path(sys.argv[1])
     logs = Path(sys.argv[2])
 
+    synth_cells = read_synth_cells(reports / "synth_stat.txt")
     figures = read_signoff(reports / "6_pdl_signoff.rpt")
     drc = int(read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
     cells = int(read_metric(logs / "6_report.json", "finish__design__instance__count__stdcell"))
@@ -73,7 +84,8 @@ def main():
 
     # RESULTS
     rows = [
-        ("standard cells", cells, None),
+        ("cells after synthesis", synth_cells, None),
+        ("standard cells after layout", cells, None),
         ("macros", macros, None),
         ("utilization", f"{100 * util:.1f} %", None),
         ("signal nets", figures["nets"], None),

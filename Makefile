@@ -58,11 +58,16 @@ synth-%:
 	syn/synth.sh $*
 
 # LAYOUT AND GATE-LEVEL CHECKS (outside CI)
+# A failed unit layout does not stop the reduced-build steps, but the target
+# fails. The gate-level checks run only on a netlist that has just passed
+# synthesis, to avoid checking a stale one.
+PNR_UNITS   := cmp pwr loc_lane
+
 pnr:
-	syn/pnr.sh cmp
-	syn/pnr.sh pwr
-	syn/synth.sh layout
-	dv/gate/run.sh
+	status=0; \
+	for unit in $(PNR_UNITS); do syn/pnr.sh $$unit || status=1; done; \
+	{ syn/synth.sh layout && dv/gate/run.sh; } || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -5,15 +5,15 @@ Neither build can go through the layout flow whole on our machines. The
 small build synthesizes to 568,000 cells, and the flow needs about 18 GB for
 60,000 cells on ASAP7. We therefore lay out the frame store unit by unit, and
 we run the gate-level checks on a reduced build of the whole block,
-``pdl_rfc_layout``. So far one unit has been laid out, the compressor
-(``pdl_cmp``) of the small build.
+``pdl_rfc_layout``. Three units of the small build go through the flow on
+their own (``pdl_cmp``, ``pdl_pwr`` and ``pdl_loc_lane``).
 
 ``make pnr`` runs three steps:
 
-- ``syn/pnr.sh cmp`` runs the stock OpenROAD flow on ASAP7 to the final
-  report with ``syn/config_cmp.mk`` (on top of ``syn/config_common.mk``) and
-  the constraints of synthesis (``syn/constraint.sdc``), then reads the
-  sign-off figures with ``syn/pnr_report.py``;
+- ``syn/pnr.sh <unit>`` runs the stock OpenROAD flow on ASAP7 to the final
+  report with ``syn/config_<unit>.mk`` (on top of ``syn/config_common.mk``)
+  and the constraints of synthesis (``syn/constraint.sdc``), then reads the
+  sign-off figures with ``syn/pnr_report.py``, for each unit in turn;
 - ``syn/synth.sh layout`` synthesizes the reduced build with
   ``syn/config_layout.mk`` and times it at the slow corner, as for the other
   builds (see the synthesis notes);
@@ -25,12 +25,18 @@ a missing report, a missing figure or a line it cannot parse.
 Units
 -----
 
-A unit is laid out as its own top, with the configuration of the small build
-and with its ports constrained by ``syn/constraint.sdc`` like the ports of the
-block (600 ps maximum input and output delay, 50 ps and 0 ps minimum). That
-budget is tighter than what the unit sees inside the block for some ports and
-looser for others, so the figures are those of the unit, not of the unit in
-place.
+The units run are the compressor (``pdl_cmp``), the power manager
+(``pdl_pwr``) and one of the two locator lanes (``pdl_loc_lane``). A unit top
+takes its parameter defaults, and for these three they are those of the small
+build: ``CfgSmall``, and for the lane the two lanes and four table reads in
+flight that ``pdl_loc`` gives it. None of them contains RAM, so their configs
+list no macros.
+
+A unit is laid out as its own top, with its ports constrained by
+``syn/constraint.sdc`` like the ports of the block (600 ps maximum input and
+output delay, 50 ps and 0 ps minimum). That budget is tighter than what the
+unit sees inside the block for some ports and looser for others, so the
+figures are those of the unit, not of the unit in place.
 
 The flow settings are those of synthesis, with hierarchical synthesis, and in
 addition:
@@ -50,62 +56,130 @@ from the flow's metrics, and fails unless:
 - no setup or hold slack is negative at the slow (WC) or the fast (BC) corner.
 
 It also checks that the flow's own worst setup and hold slack equal the worst
-of the two corners.
+of the two corners, and it reports the cell count of the flow's synthesis
+report.
 
-One full-size lookup bank of the cache (``pdl_rc_bank`` of the small build,
-with its 30 data and 12 tag macros) synthesizes to 62,393 cells in the same
-flow. At that size a layout run takes several hours and about 18 GB, so it
-has not been laid out.
+The other units of the small build have not been laid out:
+
+- One full-size lookup bank of the cache (``pdl_rc_bank``, with its 30 data
+  and 12 tag macros) synthesizes to 62,393 cells in the same flow. At that
+  size a layout run takes several hours and about 18 GB.
+- The bank scheduler, the cache ingress and arbiter, and the counters of the
+  register block are left out until their current timing changes are in,
+  because a layout of the older RTL would not stand.
+- The packer, the decompressor lanes, the address-word cache and the rest of
+  the register block have not been run, for lack of machine time.
 
 Results
 -------
 
-All figures come from ``make pnr`` (``syn/pnr.sh cmp``), run once with
-``NUM_CORES=4`` on a shared machine. They, and every figure of the reduced
-build below, were measured on the RTL as it stood before the latest changes
-to ``pdl_cmp``, ``pdl_pack``, ``pdl_bsch``, ``pdl_pwr`` and ``pdl_rfc``, and
-must be measured again. The sign-off figures are read from the routed design
-with extracted parasitics.
+Each column comes from one run of ``syn/pnr.sh <unit>``, the first step of
+``make pnr``, with ``NUM_CORES=2`` on a machine shared with other builds.
+A change to a unit or to the package needs a new run. The sign-off figures are read from the routed design
+with extracted parasitics. Cells after synthesis are the total of the flow's
+synthesis report, and standard cells after layout the count of its final
+report.
 
 .. list-table::
    :header-rows: 1
 
-   * - ``pdl_cmp``
-     - Figure
-     - Result
+   * - Figure
+     - Pass criterion
+     - ``pdl_cmp``
+     - ``pdl_pwr``
+     - ``pdl_loc_lane``
+   * - Command
+     -
+     - ``syn/pnr.sh cmp``
+     - ``syn/pnr.sh pwr``
+     - ``syn/pnr.sh loc_lane``
    * - Cells after synthesis
-     - 6,336
      -
+     - 7,649
+     - 14,532
+     - 17,367
    * - Standard cells after layout
-     - 7,473
      -
+     - 9,023
+     - 17,761
+     - not reached
    * - Utilization
-     - 44.6 %
      -
+     - 44.4 %
+     - 44.9 %
+     - not reached
    * - Signal nets without a wire
-     - 0 of 7,176
-     - pass
+     - none
+     - 0 of 8,590
+     - 0 of 17,128
+     - not reached
    * - Detailed router violations
+     - none
      - 0
-     - pass
+     - 0
+     - not reached
    * - Setup, slow corner (WNS, TNS)
-     - +1,133.3 ps, 0 ps
-     - pass
+     - no negative slack
+     - +1,395.3 ps, 0 ps
+     - +1,102.7 ps, 0 ps
+     - not reached
    * - Hold, slow corner (WNS, TNS)
-     - +44.5 ps, 0 ps
-     - pass
+     - no negative slack
+     - +54.7 ps, 0 ps
+     - +71.7 ps, 0 ps
+     - not reached
    * - Setup, fast corner (WNS, TNS)
-     - +1,508.0 ps, 0 ps
-     - pass
+     - no negative slack
+     - +1,712.5 ps, 0 ps
+     - +1,909.4 ps, 0 ps
+     - not reached
    * - Hold, fast corner (WNS, TNS)
-     - +37.2 ps, 0 ps
+     - no negative slack
+     - +40.6 ps, 0 ps
+     - +33.5 ps, 0 ps
+     - not reached
+   * - Run time
+     -
+     - 109 min
+     - 150 min
+     - 14 min, stopped
+   * - Result
+     -
      - pass
+     - pass
+     - fail, stopped in clock tree synthesis
 
-The worst setup path runs from ``out_ready_i`` to ``beat_accepted_o``
-through the unit, inside the 600 ps input and 600 ps output budgets. The run
-took 57 minutes: 21 minutes from synthesis to global routing, and most of the
-rest in detailed routing, which needed several passes to clear 1,587
-violations left by its first pass.
+``pdl_cmp`` passes. Its worst setup path runs from ``out_ready_i`` into the
+output skid register (``skid_beat_q``), inside the 600 ps input budget. Its
+worst hold path is at the fast corner, from ``in_beat_i`` into the first
+sample register (``samples_a_q``). The run spent 12 minutes in global routing
+and 84 minutes in detailed routing, which left 1,178, 179 and 94 violations
+after its first three passes and none after the fourth. Its peak memory was
+3.2 GB, in detailed routing.
+
+``pdl_pwr`` passes. Its worst setup path runs from the read pointer of the
+take FIFO to the registered take response (``take_rsp_o``). Its worst hold
+path is at the fast corner, inside the threshold stages (``product_q`` to
+``threshold_q``). The run spent 21 minutes in global routing and 106 minutes
+in detailed routing, which left 2,200, 395, 245 and 4 violations after its
+first four passes and none after the fifth. Its peak memory was 5.2 GB, in
+detailed routing.
+
+``pdl_loc_lane`` fails. The flow stops in clock tree synthesis, where hold
+repair reaches the flow's buffer limit (``RSZ-0060``, 20 % of the cells)
+after 3,743 hold buffers. Before repair, 1,300 endpoints violate hold, by
+up to 139.2 ps (the worst of both corners, with estimated wires). They are
+flops loaded straight from the lane's input ports: the probe data
+(``now_data_i``) into the probe stage, the table read responses into the
+queue entries and the misses into the map's input FIFO. The 50 ps minimum input delay is taken from the ideal clock edge, while these
+flops see the insertion delay of the clock tree, so each bit of the wide
+input buses needs its own chain of hold buffers. Inside the block the same
+inputs are launched by flops on the same clock tree. No flow setting has
+been changed for this yet, so the lane has no routed figures.
+
+Every figure of the reduced build below was measured on the RTL as it stood
+before the latest changes to ``pdl_cmp``, ``pdl_pack``, ``pdl_bsch``,
+``pdl_pwr`` and ``pdl_rfc``, and must be measured again.
 
 Reduced build
 -------------

@@ -74,11 +74,11 @@ Results
 -------
 
 Each column comes from one run of ``syn/pnr.sh <unit>``, the first step of
-``make pnr``, with ``NUM_CORES=2`` on a machine shared with other builds.
-A change to a unit or to the package needs a new run. The sign-off figures are read from the routed design
-with extracted parasitics. Cells after synthesis are the total of the flow's
-synthesis report, and standard cells after layout the count of its final
-report.
+``make pnr``, with ``NUM_CORES=2`` on a machine shared with other builds. A
+change to a unit or to the package needs a new run. The sign-off figures are
+read from the routed design with extracted parasitics. Cells after synthesis
+are the total of the flow's synthesis report, and standard cells after layout
+the count of its final report.
 
 .. list-table::
    :header-rows: 1
@@ -166,16 +166,17 @@ first four passes and none after the fifth. Its peak memory was 5.2 GB, in
 detailed routing.
 
 ``pdl_loc_lane`` fails. The flow stops in clock tree synthesis, where hold
-repair reaches the flow's buffer limit (``RSZ-0060``, 20 % of the cells)
-after 3,743 hold buffers. Before repair, 1,300 endpoints violate hold, by
-up to 139.2 ps (the worst of both corners, with estimated wires). They are
-flops loaded straight from the lane's input ports: the probe data
-(``now_data_i``) into the probe stage, the table read responses into the
-queue entries and the misses into the map's input FIFO. The 50 ps minimum input delay is taken from the ideal clock edge, while these
-flops see the insertion delay of the clock tree, so each bit of the wide
-input buses needs its own chain of hold buffers. Inside the block the same
-inputs are launched by flops on the same clock tree. No flow setting has
-been changed for this yet, so the lane has no routed figures.
+repair reaches the flow's buffer limit (``RSZ-0060``, 20 % of the cells) after
+3,743 hold buffers. Before repair, 1,300 endpoints violate hold, by up to
+139.2 ps (the worst of both corners, with estimated wires). They are flops
+loaded straight from the lane's input ports: the probe data (``now_data_i``)
+into the probe stage, the table read responses into the queue entries and the
+misses into the map's input FIFO. The 50 ps minimum input delay is taken from
+the ideal clock edge, while these flops see the insertion delay of the clock
+tree, so each bit of the wide input buses needs its own chain of hold buffers.
+Inside the block the same inputs are launched by flops on the same clock tree.
+No flow setting has been changed for this yet, so the lane has no routed
+figures.
 
 Every figure of the reduced build below was measured on the RTL as it stood
 before the latest changes to ``pdl_cmp``, ``pdl_pack``, ``pdl_bsch``,

@@ -200,9 +200,17 @@ Engineering notes
 -----------------
 
 - The ready of a port depends on its request in the same clock (check,
-  bank choice, grant). This path from rd_req_valid_i and rd_req_i to
-  rd_req_ready_o is combinational and must get its own input and output delay
-  budget in the SDC.
+  bank choice, grant), so the path from rd_req_valid_i and rd_req_i to
+  rd_req_ready_o is combinational and kept short. The check of both plane
+  cases runs alongside the slot-state and watermark lookups. The bank arbiter
+  works on one-hot vectors: a registered mask marks the sources after the last
+  winner, and two priority picks (heads, all sources) run in parallel over it.
+  The ready is the grant ORed with the cases settled before the grant.
+- The replay candidate search leaves out the entry on offer, and the grant
+  only decides afterwards whether that entry still competes on age, so the
+  grant does not pass through the search.
+- The count of accepted requests goes through a register before the counter
+  adder, which is why the counters lag their events by one clock.
 - The set index is a 16-bit fold of slot, plane and coordinates multiplied by
   an odd constant, and its top bits are scaled by the set count with a
   constant multiply and shift. It is computed per port before the crossbar, in

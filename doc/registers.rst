@@ -631,7 +631,9 @@ error and never touches the record.
 Counters
 --------
 
-Every counter is 32 bits wide, wraps, and adds its input once per clock.
+Every counter is 32 bits wide and wraps. The events of a clock are added at the end
+of the next clock. The bank-on count adds the powered banks of a clock at the end of
+that clock.
 
 .. list-table::
    :header-rows: 1

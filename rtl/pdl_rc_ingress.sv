@@ -115,26 +115,44 @@ module pdl_rc_ingress
   endfunction
 
   // REQUEST CHECK
-  logic [      2:0] ctu_log2;
-  logic             is_luma;
-  logic [BlkXW-1:0] x_limit;
-  logic [BlkYW-1:0] y_limit;
-  logic [BlkYW-1:0] row;
-  logic             slot_ok;
-  logic             in_bounds;
-  logic             req_err;
-  logic             req_held;
-  logic             room;
+  // Both plane cases are checked alongside the slot lookups, and the plane
+  // picks between them last.
+  logic [         2:0] ctu_log2;
+  logic                is_luma;
+  logic [NumSlots-1:0] allocated;
+  logic [    RowW-1:0] watermark;
+  logic [   BlkYW-1:0] luma_row;
+  logic [   BlkYW-1:0] chroma_row;
+  logic                luma_in;
+  logic                chroma_in;
+  logic                luma_held;
+  logic                chroma_held;
+  logic                slot_ok;
+  logic                in_bounds;
+  logic                req_err;
+  logic                req_held;
+  logic                room;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      allocated[s] = (slot_state_i[s] == SlotAllocated);
+    end
+  end
 
   assign ctu_log2 = 3'd4 + 3'(geom_i.ctu_size);
   assign is_luma = (req_i.plane == PlaneY);
-  assign x_limit = is_luma ? BlkXW'(geom_i.width >> 2) : BlkXW'(geom_i.width >> 3);
-  assign y_limit = is_luma ? BlkYW'(geom_i.height >> 2) : BlkYW'(geom_i.height >> 3);
-  assign row = is_luma ? (req_i.y >> (ctu_log2 - 3'd2)) : (req_i.y >> (ctu_log2 - 3'd3));
-  assign slot_ok = (slot_state_i[req_i.slot] == SlotAllocated);
-  assign in_bounds = (req_i.plane != 2'd3) && (req_i.x < x_limit) && (req_i.y < y_limit);
+  assign watermark = watermark_i[req_i.slot];
+  assign luma_row = req_i.y >> (ctu_log2 - 3'd2);
+  assign chroma_row = req_i.y >> (ctu_log2 - 3'd3);
+  assign luma_in = (req_i.x < BlkXW'(geom_i.width >> 2)) && (req_i.y < BlkYW'(geom_i.height >> 2));
+  assign chroma_in = (req_i.x < BlkXW'(geom_i.width >> 3)) &&
+      (req_i.y < BlkYW'(geom_i.height >> 3));
+  assign luma_held = (luma_row >= BlkYW'(watermark));
+  assign chroma_held = (chroma_row >= BlkYW'(watermark));
+  assign slot_ok = allocated[req_i.slot];
+  assign in_bounds = (req_i.plane != 2'd3) && (is_luma ? luma_in : chroma_in);
   assign req_err = !slot_ok || !in_bounds;
-  assign req_held = !req_err && (row >= BlkYW'(watermark_i[req_i.slot]));
+  assign req_held = !req_err && (is_luma ? luma_held : chroma_held);
 
   // REORDER STATE
   entry_e  [  Depth-1:0]               state_q;
@@ -182,10 +200,15 @@ module pdl_rc_ingress
 
   // A port with requests in flight takes a request without a grant. The
   // request then waits in its entry for a first lookup, issued as a replay.
+  // Every other case is settled before the grant arrives, and a grant is
+  // only given to an offered request, so the grant is the last term.
+  logic accept_early;
+
   assign accept_new = new_valid_o && new_grant_i;
   assign accept_queue = new_valid_o && !new_grant_i && (in_flight != '0);
   assign accept_err = req_valid_i && room && req_err;
-  assign accept = accept_new || accept_queue || accept_err;
+  assign accept_early = accept_err || (new_valid_o && (in_flight != '0));
+  assign accept = accept_early || new_grant_i;
   assign req_ready_o = accept;
   assign accepted_o = accept;
   assign held_o = req_valid_i && req_held;
@@ -194,6 +217,8 @@ module pdl_rc_ingress
   // REPLAY CANDIDATE
   // One candidate per lookup bank, the oldest eligible entry for that bank,
   // so that a replay waiting for a busy bank does not hold up the others.
+  // The search leaves out the entry on offer, and the grant then only
+  // decides whether that entry still competes on age.
   logic [   Depth-1:0]              eligible;
   logic [NumBanks-1:0]              rep_valid_q;
   logic [NumBanks-1:0][RobIdxW-1:0] rep_idx_q;
@@ -206,27 +231,32 @@ module pdl_rc_ingress
           ((state_q[i] == EntryFull) && bank_mshr_free_i[bank_q[i]]);
     end
     for (int b = 0; b < NumBanks; b++) begin
-      if (rep_valid_q[b] && rep_grant_i[b]) begin
-        eligible[rep_idx_q[b]] = 1'b0;
-      end
-    end
-    for (int b = 0; b < NumBanks; b++) begin
       logic [  Depth-1:0] mine;
+      logic [  Depth-1:0] others;
       logic [  Depth-1:0] rotated;
       logic [RobIdxW-1:0] offset;
+      logic               others_found;
+      logic               offered_stays;
       for (int i = 0; i < Depth; i++) begin
         mine[i] = eligible[i] && (int'(bank_q[i]) == b);
       end
-      rotated = (mine >> head_q) | (mine << (Depth - int'(head_q)));
-      cand_found[b] = 1'b0;
+      others = mine;
+      others[rep_idx_q[b]] = mine[rep_idx_q[b]] && !rep_valid_q[b];
+      rotated = (others >> head_q) | (others << (Depth - int'(head_q)));
+      others_found = 1'b0;
       offset = '0;
       for (int i = Depth - 1; i >= 0; i--) begin
         if (rotated[i]) begin
-          cand_found[b] = 1'b1;
+          others_found = 1'b1;
           offset = RobIdxW'(i);
         end
       end
-      cand_idx[b] = head_q + offset;
+
+      // The entry on offer stays if it was not granted and is older
+      offered_stays = rep_valid_q[b] && mine[rep_idx_q[b]] && !rep_grant_i[b] &&
+          (!others_found || (RobIdxW'(rep_idx_q[b] - head_q) < offset));
+      cand_found[b] = others_found || (rep_valid_q[b] && mine[rep_idx_q[b]] && !rep_grant_i[b]);
+      cand_idx[b] = offered_stays ? rep_idx_q[b] : head_q + offset;
     end
   end
 
@@ -412,8 +442,10 @@ module pdl_rc_ingress
     end
   end
 
+  // The tail entry is free whenever there is room, and a free entry's fields
+  // are never read, so they are written without waiting for the grant.
   always_ff @(posedge clk_i) begin
-    if (accept) begin
+    if (room) begin
       key_q[tail_q]  <= req_i;
       set_q[tail_q]  <= new_set_o;
       bank_q[tail_q] <= new_bank_o;

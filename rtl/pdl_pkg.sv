@@ -59,26 +59,27 @@ package pdl_pkg;
       PackOutDepth: 8
   };
 
-  // Layout build: the small build's units at reduced sizes.
-  // Cache data, tags, reorder buffers and write data still exceed 4,096 bits,
-  // so they stay on macros.
+  // Layout build: the small build's units at the smallest sizes they take.
+  // Cache data, tags and reorder buffers still exceed 4,096 bits, so they
+  // stay on macros. Two contexts, two ports, 17 banks, 8 MSHRs, 16 address
+  // words and a read queue of 2 are the least the unit widths allow.
   localparam pdl_cfg_t CfgLayout = '{
-      MaxWidth: 640,
-      MaxHeight: 368,
+      MaxWidth: 256,
+      MaxHeight: 128,
       MaxBitDepth: 8,
       NumCtx: 2,
       NumPorts: 2,
       NumBanks: 17,
       BankWords: 32768,
-      NumLookupBanks: 2,
+      NumLookupBanks: 1,
       SetsPerBank: 160,
       NumWays: 4,
       MshrsPerBank: 8,
       RobDepth: 32,
-      AwCacheWords: 32,
+      AwCacheWords: 16,
       WrQueueDepth: 8,
-      RdQueueDepth: 4,
-      PackOutDepth: 8
+      RdQueueDepth: 2,
+      PackOutDepth: 4
   };
 
   // FIXED FORMAT CONSTANTS

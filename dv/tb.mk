@@ -27,6 +27,9 @@ VFLAGS := --binary -j $(JOBS) --top-module pdl_tb --timescale 1ns/1ps \
 	-I$(ROOT)/rtl -I$(ROOT)/dv/env -I$(ROOT)/dv/tests \
 	-CFLAGS -O2
 
+# Options added to the plain model only, such as those of the gate-level run
+EXTRA_VFLAGS ?=
+
 # The tests run on coverage models: line coverage of the RTL (the configuration file leaves
 # the testbench out) and the test plan's covergroups. The plain models are for top-run and
 # the mutant runs.
@@ -46,7 +49,7 @@ top-build: $(foreach build,$(TOP_BUILDS),$(VTOP)/$(build)/cov/Vpdl_tb)
 
 $(VTOP)/%/Vpdl_tb: $(RTL_PKG) $(RTL_UNITS) $(TB_DEPS)
 	mkdir -p $(VTOP)/$*
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(define_$*) -Mdir $(VTOP)/$*/obj -o ../Vpdl_tb \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(EXTRA_VFLAGS) $(define_$*) -Mdir $(VTOP)/$*/obj -o ../Vpdl_tb \
 		$(call RTL_FILES,$*) $(TB_SOURCES) > $(VTOP)/$*/build.log 2>&1 || \
 		{ tail -40 $(VTOP)/$*/build.log; exit 1; }
 

@@ -14,40 +14,54 @@ read -r _ test seed budget < <(grep -v '^#' "$root/dv/gate/tests.list" | head -n
 mkdir -p "$work"
 
 # RESET FROM X IN ICARUS
-iverilog -g2012 -s pdl_gate_reset_tb -o "$work/reset.vvp" "$root/dv/gate/pdl_gate_reset_tb.sv" \
+/usr/bin/time -f "%e s, %M KB" -o "$work/reset_build_time.txt" \
+  iverilog -g2012 -s pdl_gate_reset_tb -o "$work/reset.vvp" "$root/dv/gate/pdl_gate_reset_tb.sv" \
   "$netlist" "$cells"/*RVT*.v "$cells/empty.v" "$root"/syn/macros/*.sv > "$work/reset_build.log" 2>&1 \
   || { tail -n 20 "$work/reset_build.log" >&2; exit 1; }
 if grep -qi "mismatch\|error" "$work/reset_build.log"; then
   grep -i "mismatch\|error" "$work/reset_build.log" | head -n 10 >&2
   exit 1
 fi
-vvp -n "$work/reset.vvp" > "$work/reset.log" 2>&1 || true
+/usr/bin/time -f "%e s, %M KB" -o "$work/reset_run_time.txt" \
+  vvp -n "$work/reset.vvp" > "$work/reset.log" 2>&1 || true
+echo "gate: Icarus build $(cat "$work/reset_build_time.txt"), run $(cat "$work/reset_run_time.txt")"
 grep -m 5 -E "^(PASS|FAIL|ERROR)" "$work/reset.log"
 grep -q "^PASS" "$work/reset.log" || { echo "gate: reset from X failed" >&2; exit 1; }
 
 # ONE TOP-LEVEL TEST IN VERILATOR
-# The cells are flattened from their Liberty functions, because Verilator does
-# not take the sequential primitives of the cell models. Macros stay as
-# instances of the models in syn/macros.
-yosys -q -l "$work/flatten.log" -p "
+# Verilator does not take the sequential primitives of the ASAP7 cell models,
+# so each cell is modelled from its Liberty function instead. The netlist
+# keeps its hierarchy and cell instances, because Verilator reads it in far
+# less memory than the same netlist flattened by Yosys. A cell without a
+# function gets no model, so a netlist that uses one fails to build.
+yosys -q -l "$work/cells.log" -p "
   read_liberty -ignore_miss_func $libs/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
   read_liberty -ignore_miss_func $libs/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
   read_liberty -ignore_miss_func $libs/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
   read_liberty -ignore_miss_func $libs/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
   read_liberty -ignore_miss_func $libs/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-  read_verilog -sv $root/syn/macros/*.sv
-  blackbox fakeram* fakeregfile*
-  read_verilog $netlist
-  hierarchy -top pdl_rfc_layout
-  flatten
-  hierarchy -top pdl_rfc_layout
-  opt_clean
-  write_verilog -noattr $work/pdl_rfc_layout_flat.v"
+  write_verilog -noattr $work/asap7_cells.v"
 
-rm -f "$work/layout/Vpdl_tb"
-make -C "$root" -f dv/tb.mk VTOP="$work" JOBS="${JOBS:-2}" \
-  RTL_FILES="rtl/pdl_pkg.sv $work/pdl_rfc_layout_flat.v syn/macros/*.sv" \
-  top-run BUILD=layout TEST=$test SEED=$seed BUDGET=$budget > "$work/$test.log" 2>&1 || true
+# Small C++ functions without optimization keep the compiler within a few GB
+# and its time within the hour. The model is built again only when it is
+# older than the netlist, since make does not see the netlist.
+no_opt="-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0"
+gate_model=(make -C "$root" -f dv/tb.mk VTOP="$work" JOBS="${JOBS:-2}"
+  RTL_FILES="rtl/pdl_pkg.sv $netlist $work/asap7_cells.v syn/macros/*.sv"
+  EXTRA_VFLAGS="--output-split 20000 --output-split-cfuncs 2000 $no_opt")
+if [ ! "$work/layout/Vpdl_tb" -nt "$netlist" ]; then
+  rm -f "$work/layout/Vpdl_tb"
+  /usr/bin/time -f "%e s, %M KB" -o "$work/build_time.txt" \
+    "${gate_model[@]}" "$work/layout/Vpdl_tb" "$work/content/layout/mandelbrot_10.yuv" \
+    > "$work/build.log" 2>&1 \
+    || { tail -n 20 "$work/build.log" >&2; echo "gate: the netlist model did not build" >&2; exit 1; }
+fi
+echo "gate: Verilator build $(cat "$work/build_time.txt")"
+
+/usr/bin/time -f "%e s, %M KB" -o "$work/run_time.txt" \
+  "${gate_model[@]}" top-run BUILD=layout TEST="$test" SEED="$seed" BUDGET="$budget" \
+  > "$work/$test.log" 2>&1 || true
+echo "gate: $test run $(cat "$work/run_time.txt")"
 grep -m 5 -E "^TEST |ERROR|%Error" "$work/$test.log" || true
 grep -q "^TEST $test layout PASSED" "$work/$test.log" \
   || { echo "gate: $test failed on the netlist, see $work/$test.log" >&2; exit 1; }

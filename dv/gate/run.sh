@@ -8,9 +8,10 @@ netlist=${NETLIST:-$root/build/syn/layout/results/asap7/pdl_rfc_layout/base/1_2_
 work=$root/build/gate
 cells=$flow_home/platforms/asap7/verilog/stdcell
 libs=$flow_home/platforms/asap7/lib/NLDM
-read -r _ test seed budget < <(grep -v '^#' "$root/dv/gate/tests.list" | head -n 1)
+mapfile -t tests < <(grep -v '^#' "$root/dv/gate/tests.list")
 
 [ -f "$netlist" ] || { echo "gate: no netlist at $netlist, run syn/synth.sh layout first" >&2; exit 1; }
+[ "${#tests[@]}" -gt 0 ] || { echo "gate: no test in dv/gate/tests.list" >&2; exit 1; }
 mkdir -p "$work"
 
 # RESET FROM X IN ICARUS
@@ -55,14 +56,23 @@ if [ ! "$work/layout/Vpdl_tb" -nt "$netlist" ]; then
     "${gate_model[@]}" "$work/layout/Vpdl_tb" "$work/content/layout/mandelbrot_10.yuv" \
     > "$work/build.log" 2>&1 \
     || { tail -n 20 "$work/build.log" >&2; echo "gate: the netlist model did not build" >&2; exit 1; }
+  echo "gate: Verilator build $(cat "$work/build_time.txt")"
+else
+  echo "gate: Verilator model newer than the netlist, not built again"
 fi
-echo "gate: Verilator build $(cat "$work/build_time.txt")"
 
-/usr/bin/time -f "%e s, %M KB" -o "$work/run_time.txt" \
-  "${gate_model[@]}" top-run BUILD=layout TEST="$test" SEED="$seed" BUDGET="$budget" \
-  > "$work/$test.log" 2>&1 || true
-echo "gate: $test run $(cat "$work/run_time.txt")"
-grep -m 5 -E "^TEST |ERROR|%Error" "$work/$test.log" || true
-grep -q "^TEST $test layout PASSED" "$work/$test.log" \
-  || { echo "gate: $test failed on the netlist, see $work/$test.log" >&2; exit 1; }
+failed=0
+for line in "${tests[@]}"; do
+  read -r _ test seed budget <<< "$line"
+  /usr/bin/time -f "%e s, %M KB" -o "$work/run_time.txt" \
+    "${gate_model[@]}" top-run BUILD=layout TEST="$test" SEED="$seed" BUDGET="$budget" \
+    > "$work/$test.log" 2>&1 || true
+  echo "gate: $test run $(cat "$work/run_time.txt")"
+  grep -m 5 -E "^TEST |ERROR|%Error" "$work/$test.log" || true
+  if ! grep -q "^TEST $test layout PASSED" "$work/$test.log"; then
+    echo "gate: $test failed on the netlist, see $work/$test.log" >&2
+    failed=1
+  fi
+done
+[ "$failed" = 0 ] || exit 1
 echo "gate: PASS"

@@ -111,11 +111,12 @@ Reduced build
 -------------
 
 ``pdl_rfc_layout`` is the same RTL as the small build with the parameters
-below. Every unit and every kind of RAM macro of the small build is kept.
-It passes the Verilator lint with the project waivers and slang
-(``make lint-layout``) and the Yosys elaboration checks (``make
-elab-layout``). The ``lint`` and ``elab`` targets cover the shipped builds
-only.
+below. Every unit of the small build is kept, and the cache data, tags and
+reorder buffers stay on macros. Most reduced values are the least that the
+units accept, for the reason given in the table. The build passes the
+Verilator lint with the project waivers and slang (``make lint-layout``) and
+the Yosys elaboration checks (``make elab-layout``). The ``lint`` and
+``elab`` targets cover the shipped builds only.
 
 .. list-table::
    :header-rows: 1
@@ -123,30 +124,36 @@ only.
    * - Parameter
      - Small
      - Reduced
-     - Note
+     - Lower limit
    * - Largest picture
      - 1920x1088
-     - 640x368
-     -
+     - 256x128
+     - the picture of the gate-level test
    * - Write contexts
      - 4
      - 2
-     -
+     - one context leaves the context index without a bit
    * - Read ports
      - 4
      - 2
-     -
+     - with one port the counters' bound check is constant, which the lint
+       rejects
    * - Banks
      - 28
      - 17
-     - the fewest whose index fills the 5-bit bank field, which the lint needs
-   * - Sets per lookup bank
-     - 384
-     - 160
-     - the fewest that keep the tags above 4,096 bits, on macros
-   * - Lookup banks, ways, MSHRs per bank
-     - 2, 4, 8
-     - 2, 4, 8
+     - the bank index must fill the 5-bit bank field
+   * - Lookup banks
+     - 2
+     - 1
+     -
+   * - Sets per lookup bank, ways
+     - 384, 4
+     - 160, 4
+     - 160 sets of 26 tag bits keep each way above 4,096 bits, on macros (158
+       sets would be the least)
+   * - MSHRs per lookup bank
+     - 8
+     - 8
      - MSHR ids are 3 bits wide
    * - Reorder buffer per port
      - 32
@@ -154,15 +161,85 @@ only.
      - keeps the reorder data on macros
    * - Address-word cache
      - 128 words
-     - 32 words
-     -
+     - 16 words
+     - the slot is folded into the upper 4 set bits
    * - Bank read queue
+     - 8
+     - 2
+     - with one entry the queue's bound checks are constant
+   * - Packer output queue
      - 8
      - 4
      -
+   * - Bank write queue
+     - 8
+     - 8
+     - kept, because it only enters the wake threshold
 
-Bank size, picture slots and every format constant are those of the small
-build. The RAM wrappers map its arrays as follows.
+A packer output queue of 3 words also passes the lint, the elaboration
+checks and the same tests on the RTL, and would remove one entry. It was
+found after the synthesis below and has not been synthesized.
+
+We ran the tests below on the RTL of this build (``make -f dv/tb.mk top-run
+BUILD=layout TEST=<name> SEED=<seed> BUDGET=<clocks>``), with the seeds and
+budgets of the small build's lists and, for ``rd_errors``, those of
+``dv/gate/tests.list``. Three of the failing tests write with contexts that a
+two-context build does not have, and they fail in the same way on the first
+reduced build described below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Budget
+     - Result
+   * - ``rd_errors``
+     - 5101
+     - 400,000
+     - pass in 10,406 clocks
+   * - ``wr_commit_rowstart``
+     - 1115
+     - 13,000
+     - pass
+   * - ``life_release_order``
+     - 5106
+     - 100,000
+     - pass
+   * - ``life_meet_release``
+     - 5107
+     - 100,000
+     - pass
+   * - ``cov_release_some_reads``
+     - 7102
+     - 150,000
+     - pass
+   * - ``pwr_late_wake``
+     - 3101
+     - 40,000
+     - pass
+   * - ``wr_age_reads``
+     - 1116
+     - 18,000
+     - fail, its reads keep the bank busy in less than 90 % of the clocks,
+       which the test requires of its own stimulus (it passes with two
+       lookup banks, on the first reduced build)
+   * - ``rd_dr16``
+     - 3111
+     - 100,000
+     - fail, writes with context 2
+   * - ``life_dr3``
+     - 5101
+     - 100,000
+     - fail, writes with context 2
+   * - ``life_errors``
+     - 5102
+     - 100,000
+     - fail, writes with context 3
+
+The RAM wrappers map the arrays of this build as follows. The write data of
+the bank scheduler (16 x 128) and the address-word cache (two banks of
+8 x 128) are under 4,096 bits and stay in flops.
 
 .. list-table::
    :header-rows: 1
@@ -171,77 +248,104 @@ build. The RAM wrappers map its arrays as follows.
      - Words x bits
      - Macro
      - Macros in all
-   * - Cache data (one per lookup bank)
+   * - Cache data (one lookup bank)
      - 640 x 160
      - ``fakeram7_128x64``, 5 rows of 3
-     - 30
+     - 15
    * - Cache tags (one per way)
      - 160 x 26
      - ``fakeregfile_128x64``, 2 rows
-     - 16
+     - 8
    * - Reorder buffer data (one per port)
      - 32 x 160
      - ``fakeregfile_32x46``, 4 side by side
      - 8
-   * - Write data
-     - 136 x 128
-     - ``fakeregfile_128x64``, 2 rows of 2
-     - 4
 
-The reduced build was meant to be laid out whole at about 40,000 cells, but
-it synthesizes to 364,503 cells (50,812 flops, 64,092 um2 with the macros).
-Most of the logic is per lane, per bank queue or per port, and a lane, a
-bank queue and a port cannot be reduced below one, so no setting of the
-configuration brings the block near 40,000 cells. The units, with the cells
-of their submodules, are:
+The build was meant to be laid out whole at about 40,000 cells. It
+synthesizes to 225,011 cells (31 of them macros), with 31,956 flops and
+37,877 um2 of area, of which 8,021 um2 are macros. The first reduced build
+(two lookup banks, a 640x368 picture, 32 address words, read queues of 4 and
+a packer queue of 8) gave 364,503 cells on older RTL. Most of what remains
+is per bank queue, per port or in one lookup bank, lane or datapath that
+cannot be made narrower with the configuration fields, so no setting of them
+brings the block near 40,000 cells and the reduced build has not been laid
+out. The units, with their largest parts, are:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Instances
-     - Cells per instance
-     - Cells in all
-   * - ``pdl_rc`` (two ``pdl_rc_bank`` of 36,490, two ``pdl_rc_ingress`` of 19,696)
-     - 1
-     - 112,256
-     - 112,256
-   * - ``pdl_bsch`` (``pdl_bsch_ret`` 20,962, 17 bank queues)
-     - 1
-     - 73,641
-     - 73,641
-   * - ``pdl_loc`` (``pdl_loc_awc`` 35,256, two ``pdl_loc_lane`` of 17,678)
-     - 1
-     - 72,449
-     - 72,449
-   * - ``pdl_dcmp`` (two lanes of about 22,300)
-     - 1
-     - 44,648
-     - 44,648
+     - Cells
+     - Flops
+     - Largest parts (cells)
+   * - ``pdl_rc``
+     - 64,697
+     - 10,412
+     - ``pdl_rc_bank`` 37,535, two ``pdl_rc_ingress`` of about 13,600
+   * - ``pdl_bsch``
+     - 49,936
+     - 6,600
+     - write pool 21,361, ``pdl_bsch_ret`` 13,546, 17 bank queues and the
+       arbiters in the remaining 15,029
+   * - ``pdl_loc``
+     - 32,283
+     - 5,113
+     - ``pdl_loc_awc`` 16,467, one ``pdl_loc_lane`` 14,552
    * - ``pdl_pack``
-     - 1
-     - 30,745
-     - 30,745
+     - 26,106
+     - 3,260
+     - ``pdl_pack_outq`` 5,604, ``pdl_pack_seq`` 4,139
+   * - ``pdl_dcmp``
+     - 20,778
+     - 3,280
+     - one lane
    * - ``pdl_pwr``
-     - 1
-     - 12,739
-     - 12,739
+     - 13,607
+     - 1,094
+     - ``pdl_pwr_thresh`` 2,461
    * - ``pdl_regs``
-     - 1
-     - 11,315
-     - 11,315
+     - 9,747
+     - 1,055
+     -
    * - ``pdl_cmp``
-     - 1
-     - 6,430
-     - 6,430
+     - 7,580
+     - 1,094
+     -
+   * - Top level
+     - 246
+     - 48
+     -
 
-Cell counts come from the flow's synthesis report of this build
-(``syn/config_layout.mk``), which took 45 minutes with ``NUM_CORES=4`` on a
-shared machine. That run was the flow's ``synth`` step alone, with the same
-configuration that ``syn/synth.sh layout`` uses. The script itself, with its
-RAM check and its timing report, has not been run on this build. In this build every lane, bank, port and queue
-unit is under 40,000 cells and can be laid out on its own in the same way as
-the compressor.
+Every part in the last column, and every unit but ``pdl_rc`` and
+``pdl_bsch``, is under 40,000 cells and could be laid out on its own in the
+same way as the compressor.
+
+All figures come from ``syn/synth.sh layout`` (the unit table from
+``syn/unit_table.py``), run with ``NUM_CORES=3`` on a shared machine. The
+flow's synthesis step took 18 to 23 minutes and the whole script 28 minutes,
+with a peak of 1.1 GB. The timing at the slow corner, from the same script
+and without wire parasitics, is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - WNS
+     - TNS
+     - Failing endpoints
+   * - Setup
+     - +264.9 ps
+     - 0 ps
+     - 0
+   * - Hold
+     - +31.1 ps
+     - 0 ps
+     - 0
+
+The worst setup path runs from ``rd_req_i`` to ``rd_req_ready_o`` inside the
+600 ps input and output budgets. The worst register-to-register path, from
+the write pool's drain flags to the read count of one bank queue, has
++493.3 ps.
 
 Gate-level checks
 -----------------
@@ -261,33 +365,69 @@ Reset from X
   enable of every bank request, ``bank_pwr_req_o``, ``pready_o``,
   ``pslverr_o`` and ``irq_o``. The ID read must return its reset value.
 
-One top-level test
-  Yosys replaces each cell by its Liberty function and flattens the netlist,
-  because Verilator does not take the sequential primitives of the cell
-  models. The class-based testbench then runs the test named in
-  ``dv/gate/tests.list`` on it, in the ``layout`` build of the testbench, with
-  the macro models and random initial state.
+Top-level tests
+  Verilator does not take the sequential primitives of the cell models, so
+  Yosys writes a model of each cell from its Liberty function, and the
+  netlist keeps its hierarchy and cell instances. Cells without a function
+  (the clock gates) get no model, and a netlist that used one would fail to
+  build. The class-based testbench then runs every test listed in
+  ``dv/gate/tests.list`` on the netlist, in the ``layout`` build of the
+  testbench, with the macro models, random initial state, and its own
+  reference model and checks. The C++ is split into small functions and
+  compiled without optimization to keep the compiler's memory and time down.
+  The model is built again only when the netlist is newer than it.
 
 Gate-level results
 ------------------
+
+We ran ``dv/gate/run.sh`` twice on the netlist of ``syn/synth.sh layout``
+above, on a shared machine with ``JOBS=2``. The first run built the
+Verilator model and ran ``rd_errors``, and the second reused the model and
+ran the whole list. The figures are those of the second run, except for the
+model build.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Result
-     - Run time
+     - Time
+     - Peak memory
    * - Reset from X in Icarus
      - pass, 3,852 checks over 428 clocks, ID read correct
-     - 3 min to compile, 8 min to run
-   * - ``rd_errors`` (seed 5101) in Verilator
-     - not run
+     - 41 s to compile, 85 s to run
+     - 2.6 GB
+   * - Verilator model of the netlist
+     - built
+     - 35 min (24 min in Verilator, 10 min of C++)
+     - 5.4 GB
+   * - ``rd_errors`` (seed 5101)
+     - pass in 10,406 clocks
+     - 4 s
+     -
+   * - ``wr_commit_rowstart`` (seed 1115)
+     - pass in 10,117 clocks
+     - 2 s
+     -
+   * - ``cov_release_some_reads`` (seed 7102)
+     - pass in 8,715 clocks
+     - 2 s
+     -
+   * - ``pwr_late_wake`` (seed 3101)
+     - pass in 7,811 clocks
+     - 3 s
+     -
+   * - ``life_release_order`` (seed 5106)
+     - pass in 33,456 clocks
+     - 11 s
+     -
+   * - ``life_meet_release`` (seed 5107)
+     - pass in 32,851 clocks
+     - 10 s
      -
 
-Both were run on the netlist from the flow's synthesis of ``pdl_rfc_layout``
-with ``syn/config_layout.mk``, on a shared machine. Verilator needed more than
-7 GB for the flattened netlist of 364,503 cells before it had finished
-reading it, and it was stopped to keep the machine usable for other runs, so
-the top-level test has not run on the netlist. The same test passes on the
-RTL of this build (``make -f dv/tb.mk top-run BUILD=layout TEST=rd_errors
-SEED=5101 BUDGET=400000``).
+Each test ends in the same clock on the netlist as on the RTL of the
+reduced build. Verilator keeps its 5.4 GB while the C++ compiles, so the
+machine needs about 6 GB free for a run that builds the model. The earlier
+attempt, which flattened the netlist of 364,503 cells into generic gates
+with Yosys, passed 7 GB before Verilator had read it and was stopped.

@@ -690,6 +690,7 @@ Registers
 ---------
 
 .. include:: registers.rst
+   :start-line: 3
 
 Picture lifecycle
 -----------------

@@ -9,7 +9,7 @@ interrupt status. It runs on ``clk_i`` and is reset with the rest of the block b
 macro for every field, and the reset values.
 
 APB transfers
--------------
+~~~~~~~~~~~~~
 
 Every transfer takes exactly two clocks, a setup phase and an access phase, except
 in the first clock after reset (see `Reset`_).
@@ -20,7 +20,15 @@ in the first clock after reset (see `Reset`_).
   PRDATA during the access phase. A register that changes in the access phase
   returns the value it had one clock earlier.
 - A write takes effect at the clock edge that ends the access phase. The next
-  transfer already sees the new value, including the derived fields of GEOMETRY.
+  transfer already sees the new value, including the WIDTH_CTUS, CTU_ROWS,
+  TABLE_PAGES and GEOM_ERR fields of GEOMETRY.
+- WAKE_THRESHOLD and GEOMETRY.CFG_ERR come from the power manager's pipeline and
+  lag behind. WAKE_THRESHOLD changes at the second clock edge after a write of
+  WAKE_LATENCY or FILL_RATE takes effect. CFG_ERR changes at the third edge after
+  such a write, and at the second edge after a write of SEQ_CFG or PIC_SIZE. With
+  back-to-back transfers the new WAKE_THRESHOLD is read from the second transfer
+  after the write, and the new CFG_ERR from the third (the second after a write of
+  the geometry).
 - PPROT is not decoded. Every access is treated alike.
 - Reads have no side effect, except that a read of CNT_BANK_ON_LO captures the upper
   half of the bank-on counter for CNT_BANK_ON_HI.
@@ -47,7 +55,7 @@ register reads as zero. The checks use the slot states of the access phase, so a
 slot that returns to FREE in the clock of an ALLOC to it still gets PSLVERR.
 
 Register map
-------------
+~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -84,7 +92,7 @@ Register map
    * - 0x018
      - WAKE_THRESHOLD
      - RO
-     - from pdl_pwr
+     - 22 or 26
    * - 0x01C
      - GEOMETRY
      - RO
@@ -189,7 +197,7 @@ Register map
 Bits not listed in the tables below read as zero and ignore writes.
 
 Configuration registers
------------------------
+~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table:: ID (0x000)
    :header-rows: 1
@@ -294,7 +302,7 @@ Configuration registers
    * - THRESHOLD
      - 15:0
      - RO
-     - from pdl_pwr
+     - 22 or 26
      - Wake threshold in pages as computed by pdl_pwr (``wake_threshold_i``)
 
 .. list-table:: GEOMETRY (0x01C)
@@ -324,7 +332,7 @@ Configuration registers
    * - CFG_ERR
      - 24
      - RO
-     - from pdl_pwr
+     - 0
      - Configuration error as reported by pdl_pwr (``cfg_err_i``): the wake threshold
        leaves no data page in the first bank, GEOM_ERR, or the chain bound is over 8
        banks. While it is set the write port is held not ready.
@@ -336,11 +344,16 @@ Configuration registers
 
 The first three fields are meaningful only while GEOM_ERR is clear. The reset
 values are for the small and large builds at CTU 64 and the build's maximum
-picture, so GEOMETRY reads 0x0020111E (small) or 0x0080223C (large) after reset,
-plus CFG_ERR.
+picture, so GEOMETRY reads 0x0020111E (small) or 0x0080223C (large) after reset.
+
+The reset value of WAKE_THRESHOLD is the threshold at the reset values of
+WAKE_LATENCY and FILL_RATE, 22 pages on the small build and 26 on the large one.
+It settles at the second clock edge after reset, so a read whose setup phase
+falls in the first two clocks after reset returns an earlier value of the
+pipeline (0, then 6 or 10).
 
 Geometry
---------
+~~~~~~~~
 
 The geometry given to the other units (``geom_o``) is derived from SEQ_CFG and
 PIC_SIZE. With a CTU of C luma samples:
@@ -359,7 +372,7 @@ change only while every slot is FREE and every transfer takes two clocks, an ALL
 that follows the write always sees the new geometry.
 
 Picture table
--------------
+~~~~~~~~~~~~~
 
 .. list-table:: ALLOC (0x020) and RELEASE (0x024)
    :header-rows: 1
@@ -435,7 +448,7 @@ Picture table
      - RO
      - from pdl_pwr
      - Banks in the slot's chain, from 0 up to the geometry's chain bound, which is at
-       most 8 (see `Chain bound`_)
+       most 8
    * - CHAIN_CUR
      - 26:24
      - RO
@@ -479,7 +492,7 @@ Picture table
      - Next free page of the slot's current bank
 
 Allocation
-~~~~~~~~~~
+^^^^^^^^^^
 
 An accepted ALLOC makes the slot ALLOCATED at the clock edge that ends the access.
 In the same edge its committed rows and watermark are cleared, and ``alloc_valid_o``
@@ -488,7 +501,7 @@ picture at least the wake latency before its first write, because pdl_pwr powers
 the first bank at allocation.
 
 Committed rows and the watermark
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 We keep one committed bit per CTU row per slot (68 rows in the small build, 136 in
 the large one). ``commit_valid_i`` sets the bit of ``commit_slot_i`` and
@@ -510,7 +523,7 @@ otherwise. Rows can be committed in any order.
   rows and watermark are cleared.
 
 Release
-~~~~~~~
+^^^^^^^
 
 An accepted RELEASE makes the slot RELEASING at the clock edge that ends the access
 (``slot_alloc_o`` falls) and puts the slot in a 16-entry queue. A slot is queued at
@@ -533,7 +546,7 @@ The next queued slot starts one clock later. ``inval_valid_o`` and
 between two slots.
 
 Interrupts and errors
----------------------
+~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table:: IRQ_STATUS (0x030, W1C) and IRQ_ENABLE (0x034, RW)
    :header-rows: 1
@@ -629,7 +642,7 @@ error and never touches the record.
      - 4x4 block row within the plane, or the CTU row of a commit
 
 Counters
---------
+~~~~~~~~
 
 Every counter is 32 bits wide, wraps, and adds its input once per clock.
 
@@ -680,7 +693,7 @@ bank-on count at the clock edge that ends the access. Events in that clock are n
 counted. CNT_CTRL reads as zero.
 
 Reset
------
+~~~~~
 
 ``rst_ni`` low sets every register to its reset value, frees every slot, empties the
 release queue, clears every committed row, watermark, counter, status bit and the
@@ -689,41 +702,3 @@ while ``rst_ni`` is low and in the first clock after it rises. A transfer whose 
 phase falls in that first clock completes normally in the next one. If an access phase
 falls in that clock, it waits one clock and returns data sampled at the end of the
 waiting clock.
-
-Verification
-------------
-
-The unit testbench (``make -C dv/unit/regs test``) runs the register block alone on
-both builds with fixed seeds (1101 small, 2202 large), random initial state and
-assertions on. Its expected values come from ``sw/pdl_regs.h``, compiled into the test
-through DPI-C, and from a geometry reference written in C with plain division. It
-checks:
-
-- every offset, interrupt bit, state and CTU code of the header against ``pdl_pkg``,
-  and every field width against the package type it carries;
-- every register's reset value over APB and the control outputs after reset;
-- PSLVERR and no effect for every unmapped word address, a sample of unaligned ones,
-  and every rejected command, with a snapshot of every register before and after;
-- read-write fields, byte strobes, W1C and write-only behaviour;
-- the geometry of 36 picture sizes at each CTU size and depth, including error cases;
-- allocation, release in command order with random answer delays, the wait for each
-  of the three idle inputs, and all 16 slots released at once;
-- watermarks with rows committed in random order at three geometries, the row query
-  and slot completion;
-- counters against a model over 3,000 clocks of random increments, the bank-on
-  snapshot, and the clear;
-- the interrupt bits, ``irq_o``, the first-error record and its priority, and an event
-  in the clock of its own clearing write;
-- reset in the middle of a release, and a transfer in the first clock after reset.
-
-A carry into CNT_BANK_ON_HI is not reached by the test, because it needs more than
-10^8 clocks. The test drives its inputs and samples the outputs on the falling clock
-edge.
-
-The assertions at the end of each module check the APB protocol (PENABLE only after a
-setup phase, stable address, direction and data in the access phase), legal slot state
-transitions, commands only on slots in the right state, answers of the release
-handshakes only in their own phase, and a watermark that never decreases while the slot
-is ALLOCATED and never passes ``height_ctus``. Checks that compare an input with local
-state are registered for one clock first, so they do not depend on the order in which
-a simulator evaluates assertions and flops at the same edge.

@@ -88,9 +88,11 @@
 #define PDL_FILL_RATE_MASK       PDL_MASK(9u, 0u)
 #define PDL_FILL_RATE_RESET      128u
 
-/* WAKE_THRESHOLD, pages */
+/* WAKE_THRESHOLD, pages, with its value at the reset values of WAKE_LATENCY and FILL_RATE */
 #define PDL_WAKE_THRESHOLD_SHIFT 0u
 #define PDL_WAKE_THRESHOLD_MASK  PDL_MASK(16u, 0u)
+#define PDL_SMALL_WAKE_THRESHOLD_RESET  22u
+#define PDL_LARGE_WAKE_THRESHOLD_RESET  26u
 
 /* GEOMETRY */
 #define PDL_GEOMETRY_WIDTH_CTUS_SHIFT   0u
@@ -103,6 +105,8 @@
 #define PDL_GEOMETRY_CFG_ERR_MASK       PDL_MASK(1u, 24u)
 #define PDL_GEOMETRY_GEOM_ERR_SHIFT     25u
 #define PDL_GEOMETRY_GEOM_ERR_MASK      PDL_MASK(1u, 25u)
+#define PDL_SMALL_GEOMETRY_RESET        0x0020111Eu
+#define PDL_LARGE_GEOMETRY_RESET        0x0080223Cu
 
 /* ALLOC and RELEASE */
 #define PDL_CMD_SLOT_SHIFT       0u
@@ -115,6 +119,10 @@
 #define PDL_SLOT_STATE_WIDTH      2u
 #define PDL_SLOT_STATE_SHIFT(slot) (2u * (slot))
 #define PDL_SLOT_STATE_MASK(slot)  PDL_MASK(2u, 2u * (slot))
+
+/* RELEASED, one bit per slot */
+#define PDL_RELEASED_SHIFT(slot)   (slot)
+#define PDL_RELEASED_MASK(slot)    PDL_MASK(1u, (slot))
 
 /* Interrupt bits in IRQ_STATUS and IRQ_ENABLE */
 #define PDL_IRQ_RELEASED         0u
@@ -137,6 +145,8 @@
 #define PDL_ERR_INFO_SOURCE_MASK   PDL_MASK(3u, 16u)
 #define PDL_ERR_INFO_PLANE_SHIFT   20u
 #define PDL_ERR_INFO_PLANE_MASK    PDL_MASK(2u, 20u)
+#define PDL_ERR_CODE_NONE          0u
+#define PDL_ERR_CODE(irq)          ((irq) + 1u)
 
 /* ERR_POS, 4x4 block column and row within the plane */
 #define PDL_ERR_POS_X_SHIFT      0u

@@ -488,6 +488,25 @@ Banks
 Access
 ~~~~~~
 
+.. list-table:: ``pdl_bank_req_t`` (fields from most to least significant)
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``en``
+     - 1
+     - access in this clock
+   * - ``we``
+     - 1
+     - 1 for a write, 0 for a read
+   * - ``addr``
+     - 18
+     - word address within the bank
+   * - ``wdata``
+     - 128
+     - write data, bit 0 is the first bit of the word
+
 Each bank takes at most one access per clock on ``bank_req_o[b]``: en = 1 and
 we = 1 writes ``wdata`` at ``addr``, en = 1 and we = 0 reads ``addr`` and the
 bank returns the word on ``bank_rdata_i[b]`` exactly two clocks later. The
@@ -752,7 +771,7 @@ Errors and conditions
    * - Read at or beyond the watermark
      - held at its port
      - CNT_HELD_CYCLES
-   * - APB: unmapped address, ALLOC of a slot that is not FREE, RELEASE of a slot that is not ALLOCATED, sequence change while a slot is not FREE
+   * - APB: unmapped address, ALLOC of a slot that is not FREE, RELEASE of a slot that is not ALLOCATED, sequence change while a slot is not FREE, CTU code 3
      - PSLVERR, no effect
      - none
 
@@ -765,7 +784,9 @@ Where requests meet
    * - Requests
      - Outcome
    * - A read request and RELEASE of its slot in the same clock
-     - The read is checked against the slot state before the APB write takes effect: it is accepted as a normal read and completes normally.
+     - The read is checked against the slot state before the APB write takes effect. It is accepted as a normal read and completes normally.
+   * - A read request and ALLOC of its slot in the same clock
+     - The read is checked against the slot state before the APB write takes effect. The slot is still FREE, so the read gets an error response.
    * - A read held at the watermark and the commit that passes its row
      - The read is accepted once the watermark register has passed the row, one or more clocks after the commit.
    * - Two ports asking for one block
@@ -784,7 +805,11 @@ Where requests meet
      - The slot state is checked when the beat reaches the packer, up to six clocks after it was accepted, so the beat may be written or dropped as a write slot error. Software must allocate a picture before its first beat, and in any case the wake latency before it.
    * - A write to CTRL.CACHE_EN during traffic
      - Applies to requests accepted after the write. Lines stay valid.
+   * - A write to WAKE_LATENCY or FILL_RATE during traffic
+     - The new threshold and configuration error apply once they have settled (see APB transfers). A bank already taken ahead stays in its chain. If the configuration error rises, the write port closes, and beats already accepted are written.
    * - Counter increment and CNT_CTRL clear in the same clock
      - The clear wins.
    * - An IRQ_STATUS write of one and a new event on that bit in the same clock
      - The event wins and the bit stays set.
+   * - A RELEASED write of one and the end of that slot's release in the same clock
+     - The end of the release wins and the bit stays set.

@@ -1,6 +1,547 @@
 Test plan
 =========
 
+Every test checks itself against expected values that come from the reference
+model (``dv/env/pdl_ref_model.sv``) or from a model written for its unit
+testbench, never from the design. Tests run with assertions on, from random
+initial state, on the fixed seeds of their test list. ``make test`` runs the
+unit testbenches first and then every line of the top-level lists on both
+builds.
+
+Top-level tests
+---------------
+
+The top-level testbench drives ``pdl_rfc`` of one build against bank models
+with a 2-clock read latency and a wake time drawn from 0 to 4,096 clocks,
+unless a test fixes it. The scoreboard checks every read response, in order
+per port, against the samples last written at that position. At the end of a
+test that writes pictures, every committed bank word is compared with the
+model's layout, the chains read from the picture table are checked for
+exclusive ownership, the raised interrupt bits are compared with those the
+test expects, CNT_WR_BEATS and CNT_WORD_WRITES are compared with the port and
+bank counts, and every slot is released until no bank is powered.
+
+Each line of a list gives the build, the test, the seed, the clock budget and
+the status. A budget overrun fails the test. A line whose status is ``known``
+runs but does not fail ``make test``. No line of the lists has that status
+now. One line is run with
+``make -f dv/tb.mk top-run BUILD=<build> TEST=<test> SEED=<seed> BUDGET=<budget>``.
+
+Write path
+~~~~~~~~~~
+
+These tests are in ``top_tests.list``. Every one runs on both builds except
+``wr_full_size``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and checks
+   * - ``wr_ctu16_testsrc``
+     - One picture at CTU 16 from noisy testsrc2 content (1920x1080 8-bit
+       small, 1280x720 10-bit large), every context, rows dealt round robin.
+   * - ``wr_ctu32_mandel``
+     - The same at CTU 32 with mandelbrot content, rows in random order.
+   * - ``wr_ctu64_mixed``
+     - CTU 64, 8-bit mixed content of flat, image and full-range blocks,
+       random row order, with junk in the sample bits above the depth.
+   * - ``wr_partial_right``
+     - 1000x520 at CTU 64, so the last CTU column and row are partial and
+       take fillers.
+   * - ``wr_flat``
+     - 640x360 of flat blocks (R = 0) at CTU 32.
+   * - ``wr_full_range``
+     - Full-range blocks at CTU 16 (1920x1080 small, 2560x1440 10-bit large),
+       so every block is larger than the raw block.
+   * - ``wr_full_size``
+     - Large build only: 3840x2160 10-bit mandelbrot at CTU 64, the one
+       full-size picture of the large build.
+   * - ``wr_straddle``
+     - One context writes rows whose last block crosses a page and a bank
+       boundary (512x1088 small, 3840x640 large).
+   * - ``wr_alternate``
+     - Each context alternates between the rows of two pictures, so it
+       abandons its open page at every switch.
+   * - ``wr_out_of_order``
+     - The second half of the CTU rows is committed before the first, which
+       goes in reverse, and the watermark must follow.
+   * - ``wr_two_pictures``
+     - Two 960x544 pictures written at once, half of the contexts on each.
+   * - ``wr_errors``
+     - Order and slot errors between good beats, APB errors, and the first
+       error in ERR_INFO and ERR_POS.
+   * - ``wr_backpressure``
+     - Beats from allocation on at full rate with blocks larger than a bank
+       takes in a clock, so the write port must push back without a loss.
+   * - ``wr_reset``
+     - Reset in the middle of a picture, a beat in the first clock after it,
+       then the same slot written again from the start.
+   * - ``wr_cfg_hold``
+     - A wake latency too long for the bank sets CFG_ERR and holds the write
+       port until it is corrected. No beat is lost.
+   * - ``wr_commit_rowstart``
+     - Every row is followed by a row start of the same row from the same
+       context, from the next clock to 40 clocks after the commit, and by a
+       row start from another context while the row is open. Each is dropped
+       as a write order error with its own fields in ERR_INFO and ERR_POS, at
+       least one meets a commit that is not yet reported, and the picture
+       reads back whole.
+   * - ``wr_age_reads``
+     - Reads of full-range blocks with the cache disabled keep one bank busy
+       while a context writes three blocks into it at a time, with pauses
+       longer than the age limit. Every word reaches its bank within the
+       write bound of the bank scheduler, counted from its beat, and the bank
+       reads in at least 90% of the clocks of the sparse writes.
+   * - ``wr_age_wake``
+     - A picture is written as soon as it is allocated, with every wake at
+       4,096 clocks, while reads keep another bank busy. Every word reaches
+       its bank within the write bound, or within the wake bound of the clock
+       its bank turned on, and a late wake is counted.
+   * - ``wr_commit_bound``
+     - Reads keep one bank busy while every context but the last writes
+       full-range rows into it, and the last context writes another picture
+       one row at a time. Each of its commits is reported within the commit
+       bound (seen in INFO.WATERMARK two clocks later at the latest), and the
+       write port was held in some clocks while the rows went.
+   * - ``wr_rate``
+     - Noisy testsrc2 and then full-range content, 640x368 at CTU 16, one
+       picture each from every context, beats offered back to back. The
+       clocks taken are checked against max(N, W) + 2 D from the write
+       port's rate rule, with W taken from the model's layout (see Write port
+       rate below).
+   * - ``wr_chain_bound``
+     - A geometry beyond the build whose chain bound is over 8 banks sets
+       CFG_ERR and GEOM_ERR and holds a beat for 2,000 clocks until the
+       geometry is corrected. The build's largest picture at CTU 64 is then
+       accepted and a row of it checks. Last, a 256x128 picture (chain bound
+       of one bank) with the threshold one page below the first bank's data
+       pages is written whole with one bank in its chain and one bank
+       powered.
+
+Read path
+~~~~~~~~~
+
+These tests are in ``rd_tests.list`` and run on both builds. Pictures are
+640x360 unless given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and checks
+   * - ``rd_random``
+     - Random reads at CTU 32 in phases of slow and fast response taking,
+       with repeats for hits.
+   * - ``rd_all_ports``
+     - Every port at once: one block for all, then distinct blocks, then the
+       first block again.
+   * - ``rd_one_bank``
+     - Every port into one lookup bank, and one block from every port.
+   * - ``rd_mshr_full``
+     - Distinct misses into one lookup bank from every port, far more than
+       its MSHRs, so misses park and replay.
+   * - ``rd_watermark``
+     - Reads run ahead of one slow writer and are held at the watermark,
+       then a held read whose slot is released gets an error response.
+   * - ``rd_errors``
+     - Error responses in order between normal ones, and the first one in
+       ERR_INFO and ERR_POS.
+   * - ``rd_straddle``
+     - Reads around group, page and bank boundaries inside blocks (512x1088
+       small, 3840x640 large).
+   * - ``rd_full_range``
+     - Full-range blocks everywhere at 640x368, so blocks over 128 bits span
+       up to three words.
+   * - ``rd_cache_off``
+     - The cache disabled, then switched on and off under traffic.
+   * - ``rd_two_pictures``
+     - Reads of two 960x544 pictures while both are written, held rows
+       included.
+   * - ``rd_dr16``
+     - A read of picture A queued behind a read of picture B held at the
+       watermark, while A is released, allocated again and rewritten. The
+       held port does not move until B's row is written, the release is not
+       held up by it, and the reads of A carry the new picture.
+   * - ``rd_dr17``
+     - Idle ports send hitting heads to one lookup bank in the same clock, in
+       60 rounds. Each is answered within 8 clocks.
+   * - ``rd_hit_latency``
+     - Target 3. Every port probes a hit at its head in 150 rounds among
+       random reads, with every response taken at once. The test fails if a
+       head hit takes more than 8 clocks and prints the histogram on its
+       ``TARGET3`` line.
+   * - ``rd_hit_latency_bank``
+     - Target 3 with one lookup bank flooded by misses from every other port.
+   * - ``rd_reset``
+     - Reset with every port busy, a read in the first clock after it, then a
+       new picture.
+   * - ``rd_release_traffic``
+     - RELEASE of a picture with reads of it in flight on every port and more
+       arriving.
+   * - ``rd_trace_smooth``
+     - Target 2 on the smooth motion field (see Motion trace).
+   * - ``rd_trace_random``
+     - The motion trace with independent vectors, reported only.
+   * - ``rd_trace_full``
+     - Target 2 on a band of the build's largest picture.
+
+Power manager
+~~~~~~~~~~~~~
+
+These tests are in ``pwr_tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Test
+     - Builds
+     - Stimulus and checks
+   * - ``pwr_target1``
+     - small
+     - Target 1. Sixteen 1080p pictures in decode order with the wake
+       latency at 4,096 clocks, each allocated the wake latency before its
+       first beat. The last four stay as references and the oldest is
+       released after every completed picture. The test fails on any wake
+       stall (monitor, CNT_LATE_WAKES or IRQ_STATUS.LATE_WAKE) and when the
+       bank-on clocks are more than 5% above ideal.
+   * - ``pwr_dr8_takes``
+     - both
+     - Every context is one block short of its page end when the take that
+       crosses the threshold is made, then each takes a page and context 0
+       writes at full rate into the next bank, with wakes of 4,096 clocks. No
+       wake stall is allowed.
+   * - ``pwr_cfg_boundary``
+     - both
+     - The threshold one page below the first bank's data pages is legal and
+       one page more is a configuration error, seen in GEOMETRY, IRQ_STATUS
+       and ERR_INFO. An error raised in the middle of a picture holds the
+       port, and the picture checks once it is cleared.
+   * - ``pwr_release_waking``
+     - small
+     - RELEASE while the slot's next bank is still waking. The release ends
+       with every bank off, and the next picture gets the bank back from the
+       pool.
+   * - ``pwr_unused_bank``
+     - small
+     - A picture crosses the threshold and completes inside its first bank.
+       The bank taken ahead is powered down and returned to the pool.
+   * - ``pwr_late_wake``
+     - both
+     - Writing at once after ALLOC while the bank takes the full wake time.
+       The writer stalls, a late wake is counted and flagged, and nothing is
+       lost.
+   * - ``pwr_pool_empty``
+     - small
+     - A picture needs a bank while the pool is empty. POOL_EMPTY is the
+       first error, and a release elsewhere lets the writer go on by itself.
+   * - ``pwr_release_waiting``
+     - both
+     - As ``pwr_pool_empty``, but the slot of the waiting beat is released.
+       The release does not wait for a bank, and the port then serves the
+       other contexts.
+   * - ``pwr_release_rowstart``
+     - both
+     - A row start of a slot and the RELEASE of that slot at ten offsets from
+       3 clocks before to 14 clocks after each other. A beat accepted after
+       the release is a write slot error with its own fields in the record,
+       and the context's next row in another slot is laid out as the model
+       says.
+   * - ``pwr_reset_ack``
+     - both
+     - Reset with banks powered and acknowledges that fall up to 3,000 clocks
+       later. Allocation and writing start at once after reset, and the
+       pictures check.
+   * - ``pwr_filler_take``
+     - both
+     - A context's Cr block ends exactly at its page end and the fillers after
+       it need a page, while another context's next block needs one too and
+       comes right after on the port. The fillers' take must come first.
+   * - ``pwr_reset_ports``
+     - both
+     - Writes, reads and APB in flight at reset, and every port tried in the
+       first clock after it.
+   * - ``pwr_bank_on``
+     - both
+     - CNT_BANK_ON_LO and CNT_BANK_ON_HI against the power monitor while
+       banks are on, after releases and after a clear.
+
+Picture lifecycle
+~~~~~~~~~~~~~~~~~
+
+These tests are in ``life_tests.list`` and run on both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and checks
+   * - ``life_dr3``
+     - The release of a picture with reads in flight, a head held at its
+       watermark and a context in the middle of a row. The held read gets an
+       error response in order, the context then writes another picture, and
+       the slot is used again.
+   * - ``life_errors``
+     - One row of the error table of the specification at a time, each with
+       its flag, record and ``irq_o`` under its enable bit.
+   * - ``life_pool_empty``
+     - The threshold is set one page below the first bank's data pages, so
+       every picture takes its second bank with its first page, until a
+       picture needs a bank and the pool is empty.
+   * - ``life_cache_toggle``
+     - CTRL.CACHE_EN switched under read traffic. Every response checks.
+   * - ``life_counters``
+     - Every counter against the port and bank monitors, with a clear in the
+       middle of traffic and one late first page.
+   * - ``life_release_order``
+     - Two releases back to back finish in command order, whichever is
+       slower.
+   * - ``life_meet_release``
+     - Reads and a beat of a slot in the clock of its RELEASE.
+   * - ``life_meet_alloc``
+     - A row start from six clocks before its ALLOC to the ALLOC's own clock,
+       then the checks of ``life_meet_release``. A dropped beat is flagged,
+       recorded and counted, and a written one is found in the layout with
+       its context at the next position.
+
+Edge cases and coverage
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``edge_tests.list`` reach cases that the other lists miss. Both
+run on the small build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and checks
+   * - ``wr_stalled_beat_reused_slot``
+     - Two beats for free slot 9 are the last the port takes while the write
+       path waits for a late bank. Slot 9 is allocated, released and
+       allocated again before the bank wakes. The stalled beats never reach
+       the slot's second picture, which matches the model word for word, and
+       the first error recorded is the late wake.
+   * - ``pwr_unused_during_release``
+     - Slot 3 crosses the wake threshold and completes inside its first bank
+       while the release of slot 6 waits for its bank's acknowledge to fall.
+       The bank taken ahead for slot 3 is powered down during that wait.
+
+The two tests of ``cov_tests.list``, ``cov_alloc_empty_pool`` and
+``cov_release_some_reads``, reach coverage points that the other lists miss.
+They are described in Code coverage, Coverage tests.
+
+Unit testbenches
+----------------
+
+Only the hardest units have a testbench of their own. Each runs on both builds
+from its own list.
+
+Read cache
+~~~~~~~~~~
+
+``make -C dv/unit/rc test`` runs pdl_rc alone. A responder answers its misses
+after random delays, and the testbench checks every response in order against
+the samples of its block and picture, and the latency of every head hit. The list gives each line's build, seed, clock budget and
+plusargs. Every test runs on both builds except the variants of
+``random_traffic``, which differ in picture size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks
+   * - ``random_traffic``
+     - Slots 0 to 2 complete, slot 3 gains a committed row every 150 clocks,
+       slot 9 free. The variants ``.ctu16`` and ``.partial`` (small) and
+       ``.ctu32`` (large, 8-bit) change the geometry.
+   * - ``head_latency``
+     - Every port offers one warm block in the same clock, across the lookup
+       banks, then all into one, then in random traffic with misses. A head
+       hit must be answered within 8 clocks.
+   * - ``park_wake``
+     - A bank's refills are held until every MSHR is busy. A ninth miss
+       parks while hits to the bank go on, and completes after one refill.
+   * - ``mshr_full``
+     - Distinct misses from every port into one lookup bank, a hit in every
+       fifth request, against refills of 100 to 200 clocks.
+   * - ``refill_window``
+     - Lookups of X from every port in each clock around its refill. X must
+       miss exactly once.
+   * - ``back_to_back_merge``
+     - Two lookups of a new block from two ports in one clock and from one
+       port in consecutive clocks. The block misses once.
+   * - ``install_wait``
+     - Hits in X's lookup bank every clock while X's refill arrives, so the
+       install waits and lookups of X meet a pending way with a closed MSHR.
+   * - ``one_port_all_banks``
+     - Port 0 hits every lookup bank in turn with a miss in every fourth
+       request, so hits and refill deliveries meet at its reorder buffer,
+       then every port does the same.
+   * - ``stalled_port``
+     - Port 0 stops taking responses with its reorder buffer full. The other
+       ports go on and keep the head hit latency.
+   * - ``watermark_hold``
+     - Reads held at the watermark, released as rows are committed.
+   * - ``release_in_flight``
+     - Slots 0 and 2 released together under traffic, then allocated again
+       with new contents, three times over.
+   * - ``cache_disable``
+     - Reads with the cache disabled and switched under traffic.
+   * - ``lookup_rate``, ``lookup_rate.slow_fill``
+     - Half the requests to new blocks, for a 50% miss rate, with refills of
+       10 clocks or the default delays (see Lookup rate).
+   * - ``lookup_rate_hits``, ``lookup_rate_hits.random``
+     - Every lookup hits, in raster or random block order (see Lookup rate).
+   * - ``reset_traffic``
+     - Reset at a random clock under traffic with refills outstanding, and a
+       request offered in the first clock after it.
+   * - ``mixed_lifecycle``
+     - Random reads over slots 0 to 7 while rows are committed, slots are
+       released in pairs and allocated again, the cache enable toggles and
+       refills come back slowly and out of order.
+
+Locator and decompressor
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make -C dv/unit/loc test`` runs pdl_loc and pdl_dcmp together. The
+testbench lays out pictures with its own compressor and packer model, serves
+the bank reads through a scheduler stand-in with random delays, and checks
+every decompressed line against the samples written. Each line of the list
+gives the test, build, seed and plusargs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks
+   * - ``small_ctu16``, ``small_ctu32``, ``small_ctu64``, ``large_ctu16``, ``large_ctu32``, ``large_ctu64``
+     - Random misses over three pictures at one CTU size, of random size
+       unless the line fixes it, with other contexts taking pages in between.
+   * - ``large_8bit``
+     - The large build at 8-bit depth.
+   * - ``small_backpressure``
+     - Bank reads taken 30% of the time, with up to 20 clocks of delay.
+   * - ``small_reset``, ``large_reset``
+     - Reset in the middle of traffic.
+   * - ``small_row_end_split``, ``large_row_end_split``
+     - Rows placed so that their last block is split over a page end.
+   * - ``trailer_split_skip``
+     - The same with another context taking pages at every row end, so the
+       trailer points into a page that is not the next one.
+
+The rate target of the same make target runs ``tb_pdl_dcmp_rate`` on each
+build (seed 5101), which feeds one-word blocks back to back on every lane and
+requires one line per clock per lane.
+
+Packer
+~~~~~~
+
+``make -C dv/unit/pack run`` runs pdl_pack alone against a power manager
+stand-in and compares every page take, word write, commit and error with the
+reference model. Every test runs on both builds, and the random, release,
+reset and picture tests run on two to five seeds each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks
+   * - ``straddle``
+     - Blocks straddling a page end in one row of 1920x1080 at CTU 64, by 1
+       bit and by whole words.
+   * - ``back_to_back``
+     - Two full-range blocks back to back, each completing two words.
+   * - ``row_end``, ``row_end_shared``
+     - The last block of a row split over a page end. With ``shared`` another
+       context takes the next page first, so the trailer points into a page
+       that is not the next logical one.
+   * - ``new_bank``
+     - A straddle from the last page of the first bank into the next chain
+       bank.
+   * - ``alternate``
+     - One context alternates between two pictures, another shares one of
+       them.
+   * - ``filler_race``
+     - A Cr block ends a page exactly and fillers follow it, while another
+       context's row start needs a page.
+   * - ``errors``
+     - Order and slot errors between good beats.
+   * - ``restart``
+     - Two rows committed back to back, so the row starts that follow meet
+       one commit reported late and one not yet reported.
+   * - ``random``
+     - Up to NumCtx contexts in two or three pictures, random gaps and
+       backpressure, with a few bad beats.
+   * - ``release``
+     - The random test with releases.
+   * - ``cancel``
+     - A release while a page take of the slot waits, answered with cancel.
+   * - ``reset``
+     - Reset in mid-traffic, and a beat for a slot that is not allocated in
+       the first clock after it.
+   * - ``picture``
+     - Two whole 1920x1080 pictures, every context writing rows of both, so
+       that chains grow to several banks.
+
+Registers
+~~~~~~~~~
+
+``make -C dv/unit/regs test`` runs the register block alone on both builds
+with fixed seeds (1101 small, 2202 large). Its expected values come from
+``sw/pdl_regs.h``, compiled into the test through DPI-C, and from a geometry
+reference written in C with plain division. It checks:
+
+- every offset, interrupt bit, state and CTU code of the header against
+  ``pdl_pkg``, and every field width against the package type it carries;
+- every register's reset value over APB and the control outputs after reset;
+- PSLVERR and no effect for every unmapped word address, a sample of
+  unaligned ones, and every rejected command, with a snapshot of every
+  register before and after;
+- read-write fields, byte strobes, W1C and write-only behaviour;
+- the geometry of 36 picture sizes at each CTU size and depth, including
+  error cases;
+- allocation, release in command order with random answer delays, the wait
+  for each of the three idle inputs, and all 16 slots released at once;
+- watermarks with rows committed in random order at three geometries, the row
+  query and slot completion;
+- counters against a model over 3,000 clocks of random increments, the
+  bank-on snapshot, and the clear;
+- the interrupt bits, ``irq_o``, the first-error record and its priority, and
+  an event in the clock of its own clearing write;
+- reset in the middle of a release, and a transfer in the first clock after
+  reset.
+
+The bench drives WAKE_THRESHOLD and CFG_ERR as inputs, so their settling
+after a write and after reset is not checked there. A carry into
+CNT_BANK_ON_HI is not reached, because it needs more than 10^8 clocks. The
+test drives its inputs and samples the outputs on the falling clock edge.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``make -C dv/unit/model run`` checks the reference model on its own, at 8 and
+10 bits (seeds 11 and 12). It lays out a hand-made known answer, writes and
+reads back whole pictures of two contexts with the blocks ordered by a z-order
+table of its own, checks order and slot errors, and splits the last block of
+a row over a page end.
+
+Gate level
+----------
+
+``make pnr`` ends with ``dv/gate/run.sh`` on the synthesized netlist of the
+layout build. The netlist is started from X in Icarus and must leave reset
+with every control output known, and ``rd_errors`` (line of
+``dv/gate/tests.list``, seed 5101) runs on it in Verilator. Neither is part of
+``make test``.
+
 Motion trace
 ------------
 
@@ -151,7 +692,7 @@ and larger cache, as a second figure. At 640x360 its pictures are also 8-bit.
      - 3.68
 
 Each figure is measured by one test of the read test list, run with
-``make -f dv/tb.mk top-run VTOP=<build folder> BUILD=<build> TEST=<test> SEED=<seed> BUDGET=<budget>``
+``make -f dv/tb.mk top-run BUILD=<build> TEST=<test> SEED=<seed> BUDGET=<budget>``
 and the seed and budget of that list: ``rd_trace_smooth`` (seed 3301 small,
 4301 large), ``rd_trace_random`` (seed 3302 small, 4302 large) and
 ``rd_trace_full`` for the full-size band (seed 3303 small, 4303 large). The
@@ -221,91 +762,8 @@ The unit figures are measured with ``make -C dv/unit/rc test``, whose test
 list holds their seeds, budgets and plusargs, and the trace figures with the
 top-level command of the previous section.
 
-Write side at the top level
----------------------------
-
-These tests drive the write port of ``pdl_rfc`` against the bank models and
-compare every bank word with the reference model. Their seeds and clock
-budgets are in the test lists. Each runs on both builds unless the list says
-otherwise.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Stimulus
-     - Checks
-   * - ``wr_commit_rowstart``
-     - Every row of a picture, each followed by a row start of the same
-       row from the same context, from the next clock to 40 clocks after the
-       commit, and a row start of each row from another context while the
-       row is open
-     - Each such row start is dropped as a write order error with its own
-       fields in ERR_INFO and ERR_POS, at least one meets a commit that is
-       not yet reported, and the picture reads back through the read ports
-   * - ``wr_age_reads``
-     - Reads of full-range blocks with the cache disabled keep one bank busy
-       while a context writes three blocks into it at a time, with pauses
-       longer than the age limit
-     - Every word reaches its bank within the write bound of the bank
-       scheduler, counted from its beat; the bank read in at least 90% of
-       the clocks of the sparse writes
-   * - ``wr_age_wake``
-     - A picture written as soon as it is allocated, every wake 4,096
-       clocks, while reads keep another bank busy
-     - Every word reaches its bank within the write bound, or within the
-       wake bound of the clock its bank turned on; a late wake is counted
-   * - ``wr_commit_bound``
-     - Reads keep one bank busy while every context but the last writes
-       full-range rows into it, and the last context writes another picture
-       one row at a time
-     - Each commit of the third context is reported within the commit bound
-       (seen in INFO.WATERMARK two clocks later at the latest), and the
-       write port was held in some clocks while the rows went
-   * - ``wr_rate``
-     - Noisy testsrc2 and then full-range content, 640x368 at CTU 16, one
-       picture each, every context, beats offered back to back
-     - The clocks taken against max(N, W) + 2 D from the write port's rate
-       rule, with W taken from the model's layout
-   * - ``wr_chain_bound``
-     - A geometry beyond the build whose chain bound is over 8 banks, then
-       the build's largest picture at CTU 64, then a 256x128 picture (chain
-       bound of one bank) with the threshold one page below the first bank's
-       data pages
-     - The first sets CFG_ERR and GEOM_ERR and holds a beat for 2,000 clocks
-       until the geometry is corrected. The second is accepted and a row of
-       it checks. The third is written whole with one bank in its chain and
-       one bank powered.
-   * - ``life_meet_alloc``
-     - A row start from six clocks before its ALLOC to the ALLOC's own clock
-     - A dropped beat is flagged, recorded and counted, and a written one is
-       found in the layout with its context at the next position
-
-Edge cases of the write path and the power manager
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Two tests in ``edge_tests.list`` reach cases that the other lists miss. Both
-run on the small build.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Stimulus
-     - Checks
-   * - ``wr_stalled_beat_reused_slot``
-     - Two beats for free slot 9 are the last the port takes while the write
-       path waits for a late bank. Slot 9 is allocated, released and
-       allocated again before the bank wakes
-     - The stalled beats never reach the slot's second picture, which matches
-       the model word for word, and the first error recorded is the late wake
-   * - ``pwr_unused_during_release``
-     - Slot 3 crosses the wake threshold and completes inside its first bank
-       while the release of slot 6 waits for its bank's acknowledge to fall
-     - The bank taken ahead for slot 3 is powered down during that wait
-
 Write port rate
-~~~~~~~~~~~~~~~
+---------------
 
 The requirement is one beat per clock. The table gives the rate that
 ``wr_rate`` measured and the rate that the banks allow for the same beats

@@ -9,7 +9,8 @@ expression over helper state in a harness. The read cache and bank scheduler
 harnesses also run in Verilator with random stimulus, where the same
 properties are checked as concurrent SVA and the environment rules are checked
 as assertions, so stimulus that breaks them fails the run. The power manager
-harness has no simulation run of its own.
+harness has no simulation run of its own, but the design's own assertions on
+the gating rule and the handshake run in every top-level test.
 
 ``make formal`` runs ``make -C formal all``, which holds the proofs that decide
 in a few minutes and the simulation runs. It fails on a failed, undecided or
@@ -94,12 +95,17 @@ Results
      - ``bsch-bound_rd`` (open)
      - abc pdr
      - unbounded
-     - undecided, stopped by hand at frame 14 after 16 minutes (run on the harness with 8 banks, 2 with traffic, before the latest scheduler change)
+     - undecided, stopped by hand at frame 14 after 16 minutes (run on the harness with 8 banks, 2 with traffic, on an earlier revision of the scheduler, and not run since)
 
 ``make formal`` took 6 minutes 44 seconds of wall time and 9.9 CPU-minutes,
 with two proofs at a time, on a machine with 8 cores whose load average fell
 from 24 to 11 during the run because of other jobs. The longest task was
-``pwr-prove`` (6 minutes).
+``pwr-prove`` (6 minutes). That run predates the last two changes to the bank
+scheduler (the low-priority read lanes and the shared reductions of the write
+pool). We ran the scheduler's part again on the current RTL with
+``make -C formal -j 2 bsch``, and every proof, cover step and simulation figure
+of the scheduler below is from that rerun. The power manager, the read cache
+and their harnesses have not changed since the full run.
 
 .. list-table::
    :header-rows: 1
@@ -111,11 +117,55 @@ from 24 to 11 during the run because of other jobs. The longest task was
    * - ``rc-prove_limit``, ``rc-prove_order``, ``rc-bmc``, ``rc-cover``
      - 10 s, 1 min 44 s, 1 min 48 s, 19 s
    * - ``bsch-safe_pool``, ``bsch-safe_wr``, ``bsch-safe_rd``
-     - 52 s, 10 s, 9 s
+     - 2 min 57 s, 14 s, 14 s (rerun)
    * - ``bsch-bound_wr``, ``bsch-cover``
-     - 35 s, 9 s
+     - 1 min 46 s, 23 s (rerun)
    * - ``rc-sim``, ``bsch-sim`` (Verilator build)
      - 28 s, 25 s, and a few seconds to run
+
+Power manager
+-------------
+
+The harness ``pdl_pwr_formal`` instantiates pdl_pwr with four banks of eight
+pages, one context and two live slots (``SlotCount``). The geometry is fixed at
+one table page and a chain bound of 33 pages, so one chain can take every
+bank. WAKE_LATENCY and FILL_RATE are zero, which gives the smallest threshold.
+
+The environment is free within these rules:
+
+- An acknowledge moves only towards the request of the clock before, after
+  any delay.
+- ALLOC names a live slot that is neither ALLOCATED nor RELEASING. The
+  harness's picture table moves an ALLOCATED slot to RELEASING at a free
+  choice, and RELEASE names a RELEASING slot while no other release runs.
+- Page takes name a live slot. Completion and the idle flags of the banks
+  are free.
+- Reset is asserted in the first clock only, with no command in it.
+
+The harness marks a bank as used once a take response names it, or once it is
+the first bank of a slot. The properties are:
+
+- ``p_gating_rule`` and ``p_gating_pages_taken``: a power request falls only
+  for a bank that was idle, outside every live chain (up to the current
+  index of an ALLOCATED slot) and holding no pages of an ALLOCATED slot, in
+  the clock before;
+- ``p_used_in_live_chain``: a used bank of an ALLOCATED slot is in a live
+  chain;
+- ``p_rsp_from_chain``: a take response that is not cancelled names the
+  current chain index of its slot and the bank at that index;
+- ``p_req_falls_after_ack`` and ``p_req_rises_with_ack_low``: the four-phase
+  handshake;
+- ``p_one_chain_per_bank``, ``p_taken_from_pool`` and ``p_returned_when_off``:
+  a bank is in at most one chain, its request rises only while it is in no
+  chain, and it leaves a chain with its request and acknowledge both low;
+- ``p_rsp_after_req``: no take response without a take waiting.
+
+``pwr-prove`` proves them all unbounded with abc pdr. Cover statements reach a
+late wake (step 5), the end of a release (step 7), a used bank powered down
+(step 11), a page from the second bank of a chain (step 14) and a bank taken
+ahead and powered down unused (step 17), in a rerun of ``pwr-cover`` on the
+current RTL. The proof leaves out more than two slots, more than one context
+and the build sizes, and the harness has no simulation run.
 
 Read cache
 ----------
@@ -364,7 +414,7 @@ first two ran as bounded checks (smtbmc yices) without the helper invariants:
    * - The return lane takes the tag of the stage before (pdl_bsch_ret)
      - ``p_rsp_time`` and ``p_rsp_word`` at step 10
    * - Old pool entries are not urgent (pdl_bsch_pool)
-     - not caught on the current harness and RTL: the simulation run saw a longest write wait of 21 clocks against the bound of 22, and a bounded formal check (abc bmc3), which needs 23 steps, reached step 17 and did not finish within 8 minutes. In an earlier run with 8 banks, before the latest scheduler change, ``a_wr_bound`` fired in simulation about 12,200 clocks in.
+     - not caught on the harness and RTL of the full run, and not run again since: the simulation run saw a longest write wait of 21 clocks against the bound of 22, and a bounded formal check (abc bmc3), which needs 23 steps, reached step 17 and did not finish within 8 minutes. In an earlier run with 8 banks, before the latest scheduler change, ``a_wr_bound`` fired in simulation about 12,200 clocks in.
 
 The write bound does not cover a bank that is off while its write waits, which
 the environment rules out. The proof leaves out reset in mid-traffic

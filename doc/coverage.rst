@@ -104,7 +104,11 @@ Results
 
 The last run of ``make coverage`` after ``make test`` on both builds, in
 ``.ci/run``, gave these figures. Every file of ``rtl/`` with points is at 100%
-of its lines, and every file but two at 100% of its branches.
+of its lines, and every file but two at 100% of its branches. That run was
+made before the write pool's oldest-entry and per-bank reductions were put
+into shared functions (a change to ``pdl_bsch_pool.sv`` that keeps its issue
+order), and coverage has not been measured since, so the figures of that file
+are not yet confirmed on the current RTL.
 
 .. list-table::
    :header-rows: 1

@@ -95,6 +95,12 @@ combines two geometries. A slot grows its chain only below the bound, so a
 bank is never taken ahead for a picture that cannot use it, and an assertion
 checks that no take ever needs a bank past the bound.
 
+The wake threshold has three register stages of its own: the product of
+WAKE_LATENCY and FILL_RATE, the threshold in pages, and then the prefetch page
+and the configuration error. The threshold resets to zero, so no false
+configuration error is raised while the stages fill after reset. The
+interface specification gives the resulting delays as seen over APB.
+
 Bank scheduler
 --------------
 

@@ -801,6 +801,8 @@ Where requests meet
      - The first one accepted opens the row. The other is dropped as a write order error while the row is open or committed.
    * - Page takes of two contexts in the same picture
      - Served in beat order. Fillers of a block are served before any later beat.
+   * - Two slots that need a bank from the pool in the same clock
+     - One bank is handed out per clock, always the lowest-numbered free bank. A slot waiting for its first bank after ALLOC goes before a slot that needs the next bank of its chain, and among slots of one kind the lowest slot number goes first.
    * - ALLOC and a beat for that slot within a few clocks of each other
      - The slot state is checked when the beat reaches the packer, up to six clocks after it was accepted, so the beat may be written or dropped as a write slot error. Software must allocate a picture before its first beat, and in any case the wake latency before it.
    * - A write to CTRL.CACHE_EN during traffic

@@ -165,7 +165,7 @@ late wake (step 5), the end of a release (step 7), a used bank powered down
 (step 11), a page from the second bank of a chain (step 14) and a bank taken
 ahead and powered down unused (step 17), in a rerun of ``pwr-cover`` on the
 current RTL. The proof leaves out more than two slots, more than one context
-and the build sizes, and the harness has no simulation run.
+and the build sizes.
 
 Read cache
 ----------

@@ -12,7 +12,16 @@ RTL = $(ROOT)/rtl/pdl_pkg.sv \
       $(ROOT)/rtl/pdl_regs_cnt.sv \
       $(ROOT)/rtl/pdl_regs.sv
 
+# The power manager closes the loop of the wake threshold and the configuration error
+PWR_RTL = $(ROOT)/rtl/pdl_pwr_bank.sv \
+          $(ROOT)/rtl/pdl_pwr_thresh.sv \
+          $(ROOT)/rtl/pdl_pwr.sv
+
 TB = $(CURDIR)/tb_pdl_regs.sv $(CURDIR)/pdl_regs_hdr.c
+
+# Names of every header macro that has a value, so that the test can tell a macro without a
+# check. The include guard has no value and is left out.
+NAMES = $(BUILD_DIR)/names/pdl_regs_names.h
 
 # The testbench is built with the default warnings, and the unit itself is linted with -Wall
 # and the project waivers under lint. Width warnings are off here because the testbench
@@ -20,11 +29,11 @@ TB = $(CURDIR)/tb_pdl_regs.sv $(CURDIR)/pdl_regs_hdr.c
 VFLAGS = --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
          -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
          --x-initial unique --x-assign unique \
-         -CFLAGS -I$(ROOT)/sw -CFLAGS -O1 --top-module tb_pdl_regs
+         -CFLAGS -I$(ROOT)/sw -CFLAGS -I$(BUILD_DIR)/names -CFLAGS -O1 --top-module tb_pdl_regs
 
 # The tests run on models built with line coverage of the RTL (the testbench is left out by
 # the configuration file). The plain models stay for the mutant runs.
-COV_FLAGS = --coverage-line $(ROOT)/dv/scripts/coverage.vlt
+COV_FLAGS = --coverage-line $(ROOT)/dv/scripts/coverage.vlt $(CURDIR)/coverage.vlt
 
 .PHONY: all lint test test-small test-large clean
 
@@ -36,18 +45,24 @@ lint:
 
 test: test-small test-large
 
-$(BUILD_DIR)/small/Vtb_pdl_regs: $(RTL) $(TB) $(ROOT)/sw/pdl_regs.h
+$(NAMES): $(ROOT)/sw/pdl_regs.h
+	mkdir -p $(@D)
+	sed -n 's/^#define[[:space:]]\{1,\}\(PDL_[A-Za-z0-9_]*\)[[:space:](].*/"\1",/p' $< > $@
+	test -s $@
+
+$(BUILD_DIR)/small/Vtb_pdl_regs: $(RTL) $(PWR_RTL) $(TB) $(ROOT)/sw/pdl_regs.h $(NAMES)
 	mkdir -p $(BUILD_DIR)/small
-	verilator $(VFLAGS) -GLargeBuild=0 --Mdir $(BUILD_DIR)/small $(RTL) $(TB)
+	verilator $(VFLAGS) -GLargeBuild=0 --Mdir $(BUILD_DIR)/small $(RTL) $(PWR_RTL) $(TB)
 
-$(BUILD_DIR)/large/Vtb_pdl_regs: $(RTL) $(TB) $(ROOT)/sw/pdl_regs.h
+$(BUILD_DIR)/large/Vtb_pdl_regs: $(RTL) $(PWR_RTL) $(TB) $(ROOT)/sw/pdl_regs.h $(NAMES)
 	mkdir -p $(BUILD_DIR)/large
-	verilator $(VFLAGS) -GLargeBuild=1 --Mdir $(BUILD_DIR)/large $(RTL) $(TB)
+	verilator $(VFLAGS) -GLargeBuild=1 --Mdir $(BUILD_DIR)/large $(RTL) $(PWR_RTL) $(TB)
 
-$(BUILD_DIR)/cov/%/Vtb_pdl_regs: $(RTL) $(TB) $(ROOT)/sw/pdl_regs.h $(ROOT)/dv/scripts/coverage.vlt
+$(BUILD_DIR)/cov/%/Vtb_pdl_regs: $(RTL) $(PWR_RTL) $(TB) $(ROOT)/sw/pdl_regs.h $(NAMES) \
+                                 $(ROOT)/dv/scripts/coverage.vlt $(CURDIR)/coverage.vlt
 	mkdir -p $(BUILD_DIR)/cov/$*
 	verilator $(VFLAGS) $(COV_FLAGS) -GLargeBuild=$(if $(filter large,$*),1,0) \
-	  --Mdir $(BUILD_DIR)/cov/$* $(RTL) $(TB)
+	  --Mdir $(BUILD_DIR)/cov/$* $(RTL) $(PWR_RTL) $(TB)
 
 test-small test-large: test-%: $(BUILD_DIR)/cov/%/Vtb_pdl_regs
 	mkdir -p $(COV_DATA)/regs
@@ -57,4 +72,4 @@ test-small test-large: test-%: $(BUILD_DIR)/cov/%/Vtb_pdl_regs
 	grep -q "^PASS tb_pdl_regs" $(BUILD_DIR)/$*.log
 
 clean:
-	rm -rf $(BUILD_DIR)/small $(BUILD_DIR)/large $(BUILD_DIR)/cov $(BUILD_DIR)/*.log
+	rm -rf $(BUILD_DIR)/small $(BUILD_DIR)/large $(BUILD_DIR)/cov $(BUILD_DIR)/names $(BUILD_DIR)/*.log

@@ -80,6 +80,8 @@ static const struct hdr_entry hdr_table[] = {
     ENTRY(PDL_FILL_RATE_RESET),
     ENTRY(PDL_WAKE_THRESHOLD_SHIFT),
     ENTRY(PDL_WAKE_THRESHOLD_MASK),
+    ENTRY(PDL_SMALL_WAKE_THRESHOLD_RESET),
+    ENTRY(PDL_LARGE_WAKE_THRESHOLD_RESET),
     ENTRY(PDL_GEOMETRY_WIDTH_CTUS_SHIFT),
     ENTRY(PDL_GEOMETRY_WIDTH_CTUS_MASK),
     ENTRY(PDL_GEOMETRY_CTU_ROWS_SHIFT),
@@ -90,6 +92,8 @@ static const struct hdr_entry hdr_table[] = {
     ENTRY(PDL_GEOMETRY_CFG_ERR_MASK),
     ENTRY(PDL_GEOMETRY_GEOM_ERR_SHIFT),
     ENTRY(PDL_GEOMETRY_GEOM_ERR_MASK),
+    ENTRY(PDL_SMALL_GEOMETRY_RESET),
+    ENTRY(PDL_LARGE_GEOMETRY_RESET),
     ENTRY(PDL_CMD_SLOT_SHIFT),
     ENTRY(PDL_CMD_SLOT_MASK),
     ENTRY(PDL_SLOT_STATE_FREE),
@@ -114,6 +118,7 @@ static const struct hdr_entry hdr_table[] = {
     ENTRY(PDL_ERR_INFO_SOURCE_MASK),
     ENTRY(PDL_ERR_INFO_PLANE_SHIFT),
     ENTRY(PDL_ERR_INFO_PLANE_MASK),
+    ENTRY(PDL_ERR_CODE_NONE),
     ENTRY(PDL_ERR_POS_X_SHIFT),
     ENTRY(PDL_ERR_POS_X_MASK),
     ENTRY(PDL_ERR_POS_Y_SHIFT),
@@ -153,6 +158,91 @@ unsigned pdl_hdr_slot_state_mask(unsigned slot) { return PDL_SLOT_STATE_MASK(slo
 unsigned pdl_hdr_chain_bank_mask(unsigned entry) { return PDL_CHAIN_BANK_MASK(entry); }
 
 unsigned pdl_hdr_chain_valid_mask(unsigned entry) { return PDL_CHAIN_VALID_MASK(entry); }
+
+unsigned pdl_hdr_slot_state_shift(unsigned slot) { return PDL_SLOT_STATE_SHIFT(slot); }
+
+unsigned pdl_hdr_released_shift(unsigned slot) { return PDL_RELEASED_SHIFT(slot); }
+
+unsigned pdl_hdr_released_mask(unsigned slot) { return PDL_RELEASED_MASK(slot); }
+
+unsigned pdl_hdr_chain_entry_shift(unsigned entry) { return PDL_CHAIN_ENTRY_SHIFT(entry); }
+
+unsigned pdl_hdr_chain_bank_shift(unsigned entry) { return PDL_CHAIN_BANK_SHIFT(entry); }
+
+unsigned pdl_hdr_chain_valid_shift(unsigned entry) { return PDL_CHAIN_VALID_SHIFT(entry); }
+
+unsigned pdl_hdr_err_code(unsigned irq) { return PDL_ERR_CODE(irq); }
+
+unsigned pdl_hdr_mask(unsigned width, unsigned shift) { return PDL_MASK(width, shift); }
+
+/* PDL_GET and PDL_SET paste the field name, so each field gets its own pair */
+#define HDR_FIELDS(X)                                                                           \
+  X(PDL_CTRL_CACHE_EN)                                                                          \
+  X(PDL_SEQ_CFG_CTU)                                                                            \
+  X(PDL_SEQ_CFG_BD10)                                                                           \
+  X(PDL_PIC_SIZE_WIDTH)                                                                         \
+  X(PDL_PIC_SIZE_HEIGHT)                                                                        \
+  X(PDL_WAKE_LATENCY)                                                                           \
+  X(PDL_FILL_RATE)                                                                              \
+  X(PDL_WAKE_THRESHOLD)                                                                         \
+  X(PDL_GEOMETRY_WIDTH_CTUS)                                                                    \
+  X(PDL_GEOMETRY_CTU_ROWS)                                                                      \
+  X(PDL_GEOMETRY_TABLE_PAGES)                                                                   \
+  X(PDL_GEOMETRY_CFG_ERR)                                                                       \
+  X(PDL_GEOMETRY_GEOM_ERR)                                                                      \
+  X(PDL_CMD_SLOT)                                                                               \
+  X(PDL_ERR_INFO_CODE)                                                                          \
+  X(PDL_ERR_INFO_SLOT)                                                                          \
+  X(PDL_ERR_INFO_SOURCE)                                                                        \
+  X(PDL_ERR_INFO_PLANE)                                                                         \
+  X(PDL_ERR_POS_X)                                                                              \
+  X(PDL_ERR_POS_Y)                                                                              \
+  X(PDL_CNT_CTRL_CLEAR)                                                                         \
+  X(PDL_INFO_STATE)                                                                             \
+  X(PDL_INFO_COMPLETE)                                                                          \
+  X(PDL_INFO_WATERMARK)                                                                         \
+  X(PDL_INFO_CHAIN_LEN)                                                                         \
+  X(PDL_INFO_CHAIN_CUR)                                                                         \
+  X(PDL_NEXT_PAGE)
+
+#define FIELD_ACCESS(field)                                                                     \
+  static unsigned get_##field(unsigned value) { return PDL_GET(value, field); }                \
+  static unsigned set_##field(unsigned value) { return PDL_SET(field, value); }
+
+#define FIELD_ENTRY(field) {#field, get_##field, set_##field},
+
+HDR_FIELDS(FIELD_ACCESS)
+
+struct field_entry {
+  const char *name;
+  unsigned (*get)(unsigned);
+  unsigned (*set)(unsigned);
+};
+
+static const struct field_entry field_table[] = {HDR_FIELDS(FIELD_ENTRY)};
+
+/* Applies PDL_GET and PDL_SET of a field to a value; returns 0 for an unknown field */
+int pdl_hdr_field(const char *name, unsigned value, unsigned *got, unsigned *set) {
+  for (unsigned index = 0; index < sizeof(field_table) / sizeof(field_table[0]); index++) {
+    if (strcmp(field_table[index].name, name) == 0) {
+      *got = field_table[index].get(value);
+      *set = field_table[index].set(value);
+      return 1;
+    }
+  }
+  *got = 0;
+  *set = 0;
+  return 0;
+}
+
+/* Every macro the header defines with a value, listed at build time from the header itself */
+static const char *const macro_names[] = {
+#include "pdl_regs_names.h"
+};
+
+unsigned pdl_hdr_macro_count(void) { return sizeof(macro_names) / sizeof(macro_names[0]); }
+
+const char *pdl_hdr_macro_name(unsigned index) { return macro_names[index]; }
 
 /*
  * Geometry written from the specification with plain division, as an independent

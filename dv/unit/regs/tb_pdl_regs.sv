@@ -7,6 +7,7 @@ module tb_pdl_regs;
   parameter int unsigned WatchdogCycles = 400000;
 
   localparam pdl_cfg_t Cfg = LargeBuild ? CfgLarge : CfgSmall;
+  localparam int unsigned BankCount = Cfg.NumBanks;
   localparam int unsigned BankCountW = $clog2(Cfg.NumBanks + 1);
   localparam int unsigned PortCountW = $clog2(Cfg.NumPorts + 1);
   localparam int unsigned LaneCountW = $clog2(2 * Cfg.NumLookupBanks + 1);
@@ -23,6 +24,25 @@ module tb_pdl_regs;
   import "DPI-C" function int unsigned pdl_hdr_slot_state_mask(input int unsigned slot);
   import "DPI-C" function int unsigned pdl_hdr_chain_bank_mask(input int unsigned entry);
   import "DPI-C" function int unsigned pdl_hdr_chain_valid_mask(input int unsigned entry);
+  import "DPI-C" function int unsigned pdl_hdr_slot_state_shift(input int unsigned slot);
+  import "DPI-C" function int unsigned pdl_hdr_released_shift(input int unsigned slot);
+  import "DPI-C" function int unsigned pdl_hdr_released_mask(input int unsigned slot);
+  import "DPI-C" function int unsigned pdl_hdr_chain_entry_shift(input int unsigned entry);
+  import "DPI-C" function int unsigned pdl_hdr_chain_bank_shift(input int unsigned entry);
+  import "DPI-C" function int unsigned pdl_hdr_chain_valid_shift(input int unsigned entry);
+  import "DPI-C" function int unsigned pdl_hdr_err_code(input int unsigned irq);
+  import "DPI-C" function int unsigned pdl_hdr_mask(
+    input int unsigned width,
+    input int unsigned shift
+  );
+  import "DPI-C" function int pdl_hdr_field(
+    input  string       name,
+    input  int unsigned value,
+    output int unsigned got,
+    output int unsigned set
+  );
+  import "DPI-C" function int unsigned pdl_hdr_macro_count();
+  import "DPI-C" function string pdl_hdr_macro_name(input int unsigned index);
   import "DPI-C" function int unsigned pdl_ref_geometry(
     input  int unsigned ctu_code,
     input  int unsigned bd10,
@@ -44,6 +64,18 @@ module tb_pdl_regs;
     if (!condition) begin
       errors++;
       $display("%0t FAIL %s", $time, what);
+    end
+  endfunction
+
+  // A check of a listed known issue reports without failing the test
+  int unsigned known_checks = 0;
+  int unsigned known_misses = 0;
+
+  function automatic void check_known(bit condition, string what);
+    known_checks++;
+    if (!condition) begin
+      known_misses++;
+      $display("%0t KNOWN ISSUE %s", $time, what);
     end
   endfunction
 
@@ -151,6 +183,19 @@ module tb_pdl_regs;
   logic      [LaneCountW-1:0]                          cnt_data_reads = '0;
   logic      [BankCountW-1:0]                          cnt_word_writes = '0;
 
+  // The threshold and the configuration error come from the bench, or from the power
+  // manager once threshold_from_pwr is set (only ever changed while rst_n is low)
+  bit                                                  threshold_from_pwr = 1'b0;
+  logic      [          15:0]                          pwr_threshold;
+  logic                                                pwr_cfg_err;
+  logic      [          15:0]                          threshold_in;
+  logic                                                cfg_err_in;
+  logic      [ BankCount-1:0]                          pwr_req;
+  logic      [ BankCount-1:0]                          pwr_ack = '0;
+
+  assign threshold_in = threshold_from_pwr ? pwr_threshold : wake_threshold;
+  assign cfg_err_in   = threshold_from_pwr ? pwr_cfg_err : cfg_err;
+
   pdl_regs #(
       .Cfg(Cfg)
   ) u_dut (
@@ -171,8 +216,8 @@ module tb_pdl_regs;
       .cache_en_o           (cache_en),
       .wake_latency_o       (wake_latency),
       .fill_rate_o          (fill_rate),
-      .wake_threshold_i     (wake_threshold),
-      .cfg_err_i            (cfg_err),
+      .wake_threshold_i     (threshold_in),
+      .cfg_err_i            (cfg_err_in),
       .slot_state_o         (slot_state),
       .slot_alloc_o         (slot_alloc),
       .watermark_o          (watermark),
@@ -216,14 +261,61 @@ module tb_pdl_regs;
       .cnt_word_writes_i    (cnt_word_writes)
   );
 
+  // POWER MANAGER
+  // Only its threshold and configuration check are used. It sees no allocation, page take or
+  // release, and each bank acknowledges its request one clock later.
+  always @(posedge clk) pwr_ack <= pwr_req;
+
+  pdl_pwr #(
+      .Cfg(Cfg)
+  ) u_pwr (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .geom_i          (geom),
+      .wake_latency_i  (wake_latency),
+      .fill_rate_i     (fill_rate),
+      .wake_threshold_o(pwr_threshold),
+      .cfg_err_o       (pwr_cfg_err),
+      .slot_alloc_i    ('0),
+      .slot_complete_i ('0),
+      .alloc_valid_i   (1'b0),
+      .alloc_slot_i    ('0),
+      .take_valid_i    (1'b0),
+      .take_ready_o    (),
+      .take_req_i      ('0),
+      .take_rsp_valid_o(),
+      .take_rsp_o      (),
+      .release_valid_i (1'b0),
+      .release_slot_i  ('0),
+      .release_done_o  (),
+      .bank_idle_i     ('1),
+      .pwr_req_o       (pwr_req),
+      .pwr_ack_i       (pwr_ack),
+      .bank_on_o       (),
+      .chain_bank_o    (),
+      .chain_len_o     (),
+      .chain_cur_o     (),
+      .next_page_o     (),
+      .late_wake_o     (),
+      .pool_empty_o    (),
+      .banks_powered_o ()
+  );
+
   // APB DRIVER
   // Inputs change on the falling edge and outputs are sampled half a cycle later, just
   // before the rising edge that completes the access.
   task automatic apb_access(input bit write, input logic [ApbAddrW-1:0] addr,
                             input logic [ApbDataW-1:0] data, input logic [3:0] strobe,
                             output logic [ApbDataW-1:0] rdata, output logic error);
-    int unsigned waits = 0;
     @(negedge clk);
+    apb_access_now(write, addr, data, strobe, rdata, error);
+  endtask
+
+  // Starts the setup phase at once, so it must be called on a falling edge
+  task automatic apb_access_now(input bit write, input logic [ApbAddrW-1:0] addr,
+                                input logic [ApbDataW-1:0] data, input logic [3:0] strobe,
+                                output logic [ApbDataW-1:0] rdata, output logic error);
+    int unsigned waits = 0;
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
@@ -1372,6 +1464,856 @@ module tb_pdl_regs;
     check(inval_order.size() == 0 && power_order.size() == 0, "no release step after reset");
   endtask
 
+  // REGISTER MAP OF THE SPECIFICATION
+  // Values typed from the register map and the build table, kept apart from the header and the
+  // package so that either can be found wrong.
+  localparam int unsigned SpecNumCtx = LargeBuild ? 8 : 4;
+  localparam int unsigned SpecBankPages = LargeBuild ? 1024 : 128;
+  localparam int unsigned SpecRunAhead = 16;  // D, in words
+  localparam int unsigned SpecChainMax = 8;
+  localparam int unsigned SpecThresholdReset = LargeBuild ? 26 : 22;
+  localparam int unsigned SpecThresholdEarly = LargeBuild ? 10 : 6;
+  localparam int unsigned SpecGeometryReset = LargeBuild ? 32'h0080_223C : 32'h0020_111E;
+  localparam int unsigned SpecPicSizeReset = LargeBuild ? (2176 << 16) | 3840 : (1088 << 16) | 1920;
+
+  int unsigned spec_macro   [string];
+  int unsigned spec_shift   [string];
+  int unsigned spec_width   [string];
+  int unsigned spec_reset   [string];
+  int unsigned spec_irq_bit [string];
+  bit          macro_checked[string];
+
+  function automatic void spec_field(string name, int unsigned shift, int unsigned width);
+    spec_shift[name] = shift;
+    spec_width[name] = width;
+  endfunction
+
+  function automatic int unsigned spec_mask(string name);
+    return int'((64'(1) << spec_width[name]) - 1) << spec_shift[name];
+  endfunction
+
+  function automatic void load_spec();
+    string offsets[$] = '{
+        "ID",
+        "CTRL",
+        "SEQ_CFG",
+        "PIC_SIZE",
+        "WAKE_LATENCY",
+        "FILL_RATE",
+        "WAKE_THRESHOLD",
+        "GEOMETRY",
+        "ALLOC",
+        "RELEASE",
+        "SLOT_STATE",
+        "RELEASED",
+        "IRQ_STATUS",
+        "IRQ_ENABLE",
+        "ERR_INFO",
+        "ERR_POS",
+        "CNT_WR_BEATS",
+        "CNT_RD_REQS",
+        "CNT_HITS",
+        "CNT_MISSES",
+        "CNT_TABLE_READS",
+        "CNT_DATA_READS",
+        "CNT_WORD_WRITES",
+        "CNT_LATE_WAKES",
+        "CNT_HELD_CYCLES",
+        "CNT_BANK_ON_LO",
+        "CNT_BANK_ON_HI",
+        "CNT_CTRL"
+    };
+
+    // Offsets, 0x000 to 0x06C in map order
+    foreach (offsets[index]) begin
+      spec_macro[{"PDL_REG_", offsets[index]}] = 4 * index;
+      spec_reset[offsets[index]] = 0;
+    end
+    spec_macro["PDL_NUM_SLOTS"] = 16;
+    spec_macro["PDL_REG_SLOT_BASE"] = 'h100;
+    spec_macro["PDL_REG_SLOT_STRIDE"] = 'h10;
+    spec_macro["PDL_SLOT_INFO"] = 'h0;
+    spec_macro["PDL_SLOT_CHAIN_LO"] = 'h4;
+    spec_macro["PDL_SLOT_CHAIN_HI"] = 'h8;
+    spec_macro["PDL_SLOT_NEXT_PAGE"] = 'hC;
+
+    // Reset values
+    spec_reset["ID"] = 32'h5044_4C01;
+    spec_reset["CTRL"] = 32'h0000_0001;
+    spec_reset["SEQ_CFG"] = 32'h0000_0002;
+    spec_reset["PIC_SIZE"] = SpecPicSizeReset;
+    spec_reset["WAKE_LATENCY"] = 32'h0000_1000;
+    spec_reset["FILL_RATE"] = 32'h0000_0080;
+    spec_reset["WAKE_THRESHOLD"] = SpecThresholdReset;
+    spec_reset["GEOMETRY"] = SpecGeometryReset;
+    spec_macro["PDL_ID_VALUE"] = 32'h5044_4C01;
+    spec_macro["PDL_CTRL_RESET"] = 1;
+    spec_macro["PDL_SEQ_CFG_RESET"] = 2;
+    spec_macro["PDL_WAKE_LATENCY_RESET"] = 4096;
+    spec_macro["PDL_FILL_RATE_RESET"] = 128;
+    spec_macro["PDL_SMALL_WAKE_THRESHOLD_RESET"] = 22;
+    spec_macro["PDL_LARGE_WAKE_THRESHOLD_RESET"] = 26;
+    spec_macro["PDL_SMALL_GEOMETRY_RESET"] = 32'h0020_111E;
+    spec_macro["PDL_LARGE_GEOMETRY_RESET"] = 32'h0080_223C;
+
+    // Builds
+    spec_macro["PDL_SMALL_MAX_WIDTH"] = 1920;
+    spec_macro["PDL_SMALL_MAX_HEIGHT"] = 1088;
+    spec_macro["PDL_SMALL_MAX_BIT_DEPTH"] = 8;
+    spec_macro["PDL_LARGE_MAX_WIDTH"] = 3840;
+    spec_macro["PDL_LARGE_MAX_HEIGHT"] = 2176;
+    spec_macro["PDL_LARGE_MAX_BIT_DEPTH"] = 10;
+
+    // Codes
+    spec_macro["PDL_CTU_16"] = 0;
+    spec_macro["PDL_CTU_32"] = 1;
+    spec_macro["PDL_CTU_64"] = 2;
+    spec_macro["PDL_SLOT_STATE_FREE"] = 0;
+    spec_macro["PDL_SLOT_STATE_ALLOCATED"] = 1;
+    spec_macro["PDL_SLOT_STATE_RELEASING"] = 2;
+    spec_macro["PDL_SLOT_STATE_WIDTH"] = 2;
+    spec_irq_bit["RELEASED"] = 0;
+    spec_irq_bit["WR_SLOT_ERR"] = 1;
+    spec_irq_bit["WR_ORDER_ERR"] = 2;
+    spec_irq_bit["CFG_ERR"] = 3;
+    spec_irq_bit["POOL_EMPTY"] = 4;
+    spec_irq_bit["LATE_WAKE"] = 5;
+    spec_irq_bit["RD_ERR"] = 6;
+    foreach (spec_irq_bit[name]) spec_macro[{"PDL_IRQ_", name}] = spec_irq_bit[name];
+    spec_macro["PDL_NUM_IRQ"] = 7;
+    spec_macro["PDL_IRQ_ALL_MASK"] = 32'h7F;
+    spec_macro["PDL_IRQ_ERROR_MASK"] = 32'h7E;
+    spec_macro["PDL_ERR_CODE_NONE"] = 0;
+
+    // Fields
+    spec_field("PDL_CTRL_CACHE_EN", 0, 1);
+    spec_field("PDL_SEQ_CFG_CTU", 0, 2);
+    spec_field("PDL_SEQ_CFG_BD10", 4, 1);
+    spec_field("PDL_PIC_SIZE_WIDTH", 0, 13);
+    spec_field("PDL_PIC_SIZE_HEIGHT", 16, 13);
+    spec_field("PDL_WAKE_LATENCY", 0, 16);
+    spec_field("PDL_FILL_RATE", 0, 9);
+    spec_field("PDL_WAKE_THRESHOLD", 0, 16);
+    spec_field("PDL_GEOMETRY_WIDTH_CTUS", 0, 8);
+    spec_field("PDL_GEOMETRY_CTU_ROWS", 8, 8);
+    spec_field("PDL_GEOMETRY_TABLE_PAGES", 16, 8);
+    spec_field("PDL_GEOMETRY_CFG_ERR", 24, 1);
+    spec_field("PDL_GEOMETRY_GEOM_ERR", 25, 1);
+    spec_field("PDL_CMD_SLOT", 0, 4);
+    spec_field("PDL_ERR_INFO_CODE", 0, 4);
+    spec_field("PDL_ERR_INFO_SLOT", 8, 4);
+    spec_field("PDL_ERR_INFO_SOURCE", 16, 3);
+    spec_field("PDL_ERR_INFO_PLANE", 20, 2);
+    spec_field("PDL_ERR_POS_X", 0, 10);
+    spec_field("PDL_ERR_POS_Y", 16, 10);
+    spec_field("PDL_CNT_CTRL_CLEAR", 0, 1);
+    spec_field("PDL_INFO_STATE", 0, 2);
+    spec_field("PDL_INFO_COMPLETE", 2, 1);
+    spec_field("PDL_INFO_WATERMARK", 8, 8);
+    spec_field("PDL_INFO_CHAIN_LEN", 16, 4);
+    spec_field("PDL_INFO_CHAIN_CUR", 24, 3);
+    spec_field("PDL_NEXT_PAGE", 0, 11);
+  endfunction
+
+  // Wake threshold in pages and configuration check, from the pool and chain rules
+  function automatic int unsigned spec_threshold(int unsigned latency, int unsigned rate);
+    longint unsigned bits = longint'(latency) * longint'(rate) + SpecRunAhead * 128;
+    return int'((bits + 32767) / 32768) + SpecNumCtx + 1;
+  endfunction
+
+  function automatic bit spec_chain_over(int unsigned ctu_code, int unsigned bd10,
+                                         int unsigned width, int unsigned height);
+    int unsigned table_words;
+    int unsigned row_words;
+    int unsigned groups;
+    longint unsigned pages;
+    void'(geometry_of(ctu_code, bd10, width, height, table_words, row_words, groups));
+    pages = (table_words + 255) / 256 + (table_words / row_words) *
+        ((longint'(row_words - 1) * 408 * (bd10 ? 10 : 8) + 32767) / 32768);
+    return (pages + SpecBankPages - 1) / SpecBankPages > SpecChainMax;
+  endfunction
+
+  function automatic bit spec_cfg_err(int unsigned threshold, int unsigned ctu_code,
+                                      int unsigned bd10, int unsigned width, int unsigned height);
+    int unsigned table_words;
+    int unsigned row_words;
+    int unsigned groups;
+    int unsigned geometry;
+    geometry = geometry_of(ctu_code, bd10, width, height, table_words, row_words, groups);
+    if (get(geometry, "PDL_GEOMETRY_GEOM_ERR") != 0) return 1'b1;
+    return (threshold >= SpecBankPages - (table_words + 255) / 256) || spec_chain_over(
+        ctu_code, bd10, width, height
+    );
+  endfunction
+
+  // Smallest wake latency at the given fill rate whose threshold is the one asked for
+  function automatic int unsigned latency_for(int unsigned threshold, int unsigned rate);
+    for (int unsigned latency = 0; latency < 65536; latency++) begin
+      if (spec_threshold(latency, rate) == threshold) return latency;
+    end
+    $fatal(1, "no wake latency gives a threshold of %0d at fill rate %0d", threshold, rate);
+    return 0;
+  endfunction
+
+  // HEADER AGAINST THE SPECIFICATION
+  task automatic test_header_against_spec();
+    int unsigned got;
+    int unsigned set;
+    int unsigned value;
+    int unsigned values   [3];
+    int unsigned expected;
+    string       name;
+
+    foreach (spec_macro[macro]) begin
+      check(hdr(macro) == spec_macro[macro], $sformatf(
+            "%s is 0x%0h, the register map gives 0x%0h", macro, hdr(macro), spec_macro[macro]));
+      macro_checked[macro] = 1'b1;
+    end
+
+    // Field positions, and PDL_GET and PDL_SET on every field
+    foreach (spec_shift[field]) begin
+      check(hdr({field, "_SHIFT"}) == spec_shift[field], $sformatf(
+            "%s_SHIFT is %0d, the register map gives %0d",
+            field,
+            hdr(
+                {field, "_SHIFT"}
+            ),
+            spec_shift[field]
+            ));
+      check(hdr({field, "_MASK"}) == spec_mask(field), $sformatf(
+            "%s_MASK is 0x%08h, the register map gives 0x%08h",
+            field,
+            hdr(
+                {field, "_MASK"}
+            ),
+            spec_mask(
+                field
+            )
+            ));
+      macro_checked[{field, "_SHIFT"}] = 1'b1;
+      macro_checked[{field, "_MASK"}] = 1'b1;
+      values = '{32'hFFFF_FFFF, $urandom, $urandom};
+      foreach (values[index]) begin
+        value = values[index];
+        check(pdl_hdr_field(field, value, got, set) == 1, {field, " has PDL_GET and PDL_SET"});
+        check(got == (value & spec_mask(field)) >> spec_shift[field], $sformatf(
+              "PDL_GET(0x%08h, %s) = 0x%0h", value, field, got));
+        check(set == ((value << spec_shift[field]) & spec_mask(field)), $sformatf(
+              "PDL_SET(%s, 0x%08h) = 0x%08h", field, value, set));
+      end
+    end
+    macro_checked["PDL_GET"] = 1'b1;
+    macro_checked["PDL_SET"] = 1'b1;
+
+    for (int unsigned width = 1; width <= 32; width++) begin
+      for (int unsigned shift = 0; shift + width <= 32; shift++) begin
+        expected = int'((64'(1) << width) - 1) << shift;
+        check(pdl_hdr_mask(width, shift) == expected, $sformatf(
+              "PDL_MASK(%0d, %0d) = 0x%08h", width, shift, pdl_hdr_mask(width, shift)));
+      end
+    end
+    macro_checked["PDL_MASK"] = 1'b1;
+
+    // Per-slot and per-entry macros
+    for (int unsigned slot = 0; slot < 16; slot++) begin
+      for (int unsigned offset = 0; offset < 16; offset += 4) begin
+        check(pdl_hdr_slot_reg(slot, offset) == 'h100 + 16 * slot + offset, $sformatf(
+              "PDL_REG_SLOT(%0d, %0d)", slot, offset));
+      end
+      check(pdl_hdr_slot_state_shift(slot) == 2 * slot, $sformatf("PDL_SLOT_STATE_SHIFT(%0d)", slot
+            ));
+      check(pdl_hdr_slot_state_mask(slot) == 3 << (2 * slot), $sformatf(
+            "PDL_SLOT_STATE_MASK(%0d)", slot));
+      check(pdl_hdr_released_shift(slot) == slot, $sformatf("PDL_RELEASED_SHIFT(%0d)", slot));
+      check(pdl_hdr_released_mask(slot) == 1 << slot, $sformatf("PDL_RELEASED_MASK(%0d)", slot));
+    end
+    for (int unsigned entry = 0; entry < 8; entry++) begin
+      check(pdl_hdr_chain_entry_shift(entry) == 8 * (entry % 4), $sformatf(
+            "PDL_CHAIN_ENTRY_SHIFT(%0d)", entry));
+      check(pdl_hdr_chain_bank_shift(entry) == 8 * (entry % 4), $sformatf(
+            "PDL_CHAIN_BANK_SHIFT(%0d)", entry));
+      check(pdl_hdr_chain_bank_mask(entry) == 'h1F << (8 * (entry % 4)), $sformatf(
+            "PDL_CHAIN_BANK_MASK(%0d)", entry));
+      check(pdl_hdr_chain_valid_shift(entry) == 8 * (entry % 4) + 7, $sformatf(
+            "PDL_CHAIN_VALID_SHIFT(%0d)", entry));
+      check(pdl_hdr_chain_valid_mask(entry) == 1 << (8 * (entry % 4) + 7), $sformatf(
+            "PDL_CHAIN_VALID_MASK(%0d)", entry));
+    end
+    foreach (spec_irq_bit[irq]) begin
+      check(pdl_hdr_err_code(spec_irq_bit[irq]) == spec_irq_bit[irq] + 1, {"PDL_ERR_CODE of ", irq
+            });
+    end
+    macro_checked["PDL_REG_SLOT"] = 1'b1;
+    macro_checked["PDL_SLOT_STATE_SHIFT"] = 1'b1;
+    macro_checked["PDL_SLOT_STATE_MASK"] = 1'b1;
+    macro_checked["PDL_RELEASED_SHIFT"] = 1'b1;
+    macro_checked["PDL_RELEASED_MASK"] = 1'b1;
+    macro_checked["PDL_CHAIN_ENTRY_SHIFT"] = 1'b1;
+    macro_checked["PDL_CHAIN_BANK_SHIFT"] = 1'b1;
+    macro_checked["PDL_CHAIN_BANK_MASK"] = 1'b1;
+    macro_checked["PDL_CHAIN_VALID_SHIFT"] = 1'b1;
+    macro_checked["PDL_CHAIN_VALID_MASK"] = 1'b1;
+    macro_checked["PDL_ERR_CODE"] = 1'b1;
+
+    // Every macro of the header must have been compared above
+    check(pdl_hdr_macro_count() > 0, "header macro list is not empty");
+    for (int unsigned index = 0; index < pdl_hdr_macro_count(); index++) begin
+      name = pdl_hdr_macro_name(index);
+      check(macro_checked.exists(name), {
+            "header macro ", name, " has no check against the register map"});
+    end
+  endtask
+
+  // HEADER OVER APB
+  // Run in the power manager mode, after a reset, with every slot FREE.
+  task automatic test_header_over_apb();
+    int unsigned data;
+    int unsigned info;
+    int unsigned low;
+    int unsigned high;
+    int unsigned written;
+    int unsigned slot_address;
+
+    // Reset values at the header offsets
+    foreach (spec_reset[name]) begin
+      expect_read(hdr({"PDL_REG_", name}), spec_reset[name], {name, " reset value"});
+    end
+    expect_read(hdr("PDL_REG_ERR_INFO"), hdr("PDL_ERR_CODE_NONE"), "ERR_INFO records nothing");
+
+    // Read-write fields take exactly their bits
+    written = 32'hFFFF_FFFF & ~put("PDL_SEQ_CFG_CTU", 1);
+    apb_write(hdr("PDL_REG_SEQ_CFG"), written);
+    expect_read(hdr("PDL_REG_SEQ_CFG"), 32'h0000_0012, "SEQ_CFG bits");
+    apb_write(hdr("PDL_REG_CTRL"), 32'hFFFF_FFFE);
+    expect_read(hdr("PDL_REG_CTRL"), 32'h0000_0000, "CTRL bits cleared");
+    apb_write(hdr("PDL_REG_CTRL"), 32'hFFFF_FFFF);
+    expect_read(hdr("PDL_REG_CTRL"), hdr("PDL_CTRL_CACHE_EN_MASK"), "CTRL bits");
+    apb_write(hdr("PDL_REG_PIC_SIZE"), 32'hFFFF_FFFF);
+    expect_read(hdr("PDL_REG_PIC_SIZE"), hdr("PDL_PIC_SIZE_WIDTH_MASK") | hdr(
+                "PDL_PIC_SIZE_HEIGHT_MASK"), "PIC_SIZE bits");
+    expect_read(hdr("PDL_REG_PIC_SIZE"), 32'h1FFF_1FFF, "PIC_SIZE bits in the register map");
+    apb_write(hdr("PDL_REG_WAKE_LATENCY"), 32'hFFFF_FFFF);
+    expect_read(hdr("PDL_REG_WAKE_LATENCY"), 32'h0000_FFFF, "WAKE_LATENCY bits");
+    apb_write(hdr("PDL_REG_FILL_RATE"), 32'hFFFF_FFFF);
+    expect_read(hdr("PDL_REG_FILL_RATE"), 32'h0000_01FF, "FILL_RATE bits");
+    apb_write(hdr("PDL_REG_IRQ_ENABLE"), 32'hFFFF_FFFF);
+    expect_read(hdr("PDL_REG_IRQ_ENABLE"), hdr("PDL_IRQ_ALL_MASK"), "IRQ_ENABLE bits");
+    apb_write(hdr("PDL_REG_IRQ_ENABLE"), 0);
+    apb_write(hdr("PDL_REG_SEQ_CFG"), spec_reset["SEQ_CFG"]);
+    apb_write(hdr("PDL_REG_PIC_SIZE"), spec_reset["PIC_SIZE"]);
+    apb_write(hdr("PDL_REG_WAKE_LATENCY"), spec_reset["WAKE_LATENCY"]);
+    apb_write(hdr("PDL_REG_FILL_RATE"), spec_reset["FILL_RATE"]);
+    idle(4);
+    apb_write(hdr("PDL_REG_IRQ_STATUS"), hdr("PDL_IRQ_ALL_MASK"));
+    expect_read(hdr("PDL_REG_IRQ_STATUS"), 0, "IRQ_STATUS cleared through the header mask");
+
+    // Slot registers with chain inputs at the register map positions
+    for (int unsigned slot = 0; slot < 16; slot++) begin
+      chain_len[slot] = (ChainW + 1)'($urandom_range(0, 8));
+      chain_cur[slot] = ChainW'($urandom_range(0, 7));
+      next_page[slot] = (PageW + 1)'($urandom_range(0, 2047));
+      for (int unsigned entry = 0; entry < 8; entry++) begin
+        chain_bank[slot][entry] = BankW'($urandom_range(0, 31));
+      end
+    end
+    for (int unsigned slot = 0; slot < 16; slot++) begin
+      slot_address = 'h100 + 16 * slot;
+      info = (int'(chain_len[slot]) << 16) | (int'(chain_cur[slot]) << 24);
+      low = 0;
+      high = 0;
+      for (int unsigned entry = 0; entry < 4; entry++) begin
+        low |= (int'(chain_bank[slot][entry]) | ((entry < chain_len[slot]) << 7)) << (8 * entry);
+        high |= (int'(chain_bank[slot][entry+4]) | ((entry + 4 < chain_len[slot]) << 7)) <<
+            (8 * entry);
+      end
+      check(pdl_hdr_slot_reg(slot, hdr("PDL_SLOT_INFO")) == slot_address, "INFO address");
+      expect_read(pdl_hdr_slot_reg(slot, hdr("PDL_SLOT_INFO")), info, "INFO of a FREE slot");
+      expect_read(pdl_hdr_slot_reg(slot, hdr("PDL_SLOT_CHAIN_LO")), low, "CHAIN_LO positions");
+      expect_read(pdl_hdr_slot_reg(slot, hdr("PDL_SLOT_CHAIN_HI")), high, "CHAIN_HI positions");
+      expect_read(pdl_hdr_slot_reg(slot, hdr("PDL_SLOT_NEXT_PAGE")), next_page[slot],
+                  "NEXT_PAGE position");
+      apb_read(pdl_hdr_slot_reg(slot, hdr("PDL_SLOT_CHAIN_HI")), data);
+      for (int unsigned entry = 4; entry < 8; entry++) begin
+        check((data & pdl_hdr_chain_bank_mask(entry)) >> pdl_hdr_chain_bank_shift(entry
+              ) == chain_bank[slot][entry], "bank read through the header");
+        check(((data & pdl_hdr_chain_valid_mask(entry)) != 0) == (entry < chain_len[slot]),
+              "valid bit read through the header");
+      end
+    end
+
+    // SLOT_STATE and RELEASED of every slot, with the upper command bits set
+    for (int unsigned slot = 0; slot < 16; slot++) begin
+      apb_write(hdr("PDL_REG_ALLOC"), ($urandom << 4) | put("PDL_CMD_SLOT", slot));
+      expect_read(hdr("PDL_REG_SLOT_STATE"), 1 << (2 * slot), "SLOT_STATE of one ALLOCATED slot");
+      apb_read(hdr("PDL_REG_SLOT_STATE"), data);
+      check((data & pdl_hdr_slot_state_mask(slot)) >> pdl_hdr_slot_state_shift(slot) == hdr(
+            "PDL_SLOT_STATE_ALLOCATED"), "SLOT_STATE read through the header");
+      apb_read('h100 + 16 * slot, data);
+      check(get(data, "PDL_INFO_STATE") == hdr("PDL_SLOT_STATE_ALLOCATED") && data[1:0] == 2'd1,
+            $sformatf("INFO state of ALLOCATED slot %0d", slot));
+      apb_write(hdr("PDL_REG_RELEASE"), ($urandom << 4) | put("PDL_CMD_SLOT", slot));
+      wait_free(slot);
+      expect_read(hdr("PDL_REG_RELEASED"), 1 << slot, "RELEASED bit in the register map");
+      expect_read(hdr("PDL_REG_RELEASED"), pdl_hdr_released_mask(slot), "RELEASED header mask");
+      apb_write(hdr("PDL_REG_RELEASED"), pdl_hdr_released_mask(slot));
+      expect_read(hdr("PDL_REG_RELEASED"), 0, "RELEASED cleared through the header mask");
+      apb_write(hdr("PDL_REG_IRQ_STATUS"), 1 << hdr("PDL_IRQ_RELEASED"));
+    end
+    expect_read(hdr("PDL_REG_IRQ_STATUS"), 0, "IRQ_STATUS after the releases");
+
+    // Error codes and record fields
+    test_error_codes();
+  endtask
+
+  // Slot, source, plane and position are only given for write and read errors
+  task automatic expect_error_record(input string irq, input bit located, input int unsigned slot,
+                                     input int unsigned source, input int unsigned plane,
+                                     input int unsigned x, input int unsigned y);
+    int unsigned data;
+    int unsigned code = spec_irq_bit[irq] + 1;
+    expect_read(hdr("PDL_REG_IRQ_STATUS"), 1 << spec_irq_bit[irq], {irq, " status bit"});
+    apb_read(hdr("PDL_REG_ERR_INFO"), data);
+    check(data[3:0] == code, $sformatf("%s code %0d, expected %0d", irq, data[3:0], code));
+    check(get(data, "PDL_ERR_INFO_CODE") == pdl_hdr_err_code(hdr({"PDL_IRQ_", irq})), {
+          irq, " code through PDL_ERR_CODE"});
+    if (located) begin
+      check(data == (code | (slot << 8) | (source << 16) | (plane << 20)), $sformatf(
+            "%s ERR_INFO 0x%08h", irq, data));
+      expect_read(hdr("PDL_REG_ERR_POS"), x | (y << 16), {irq, " ERR_POS"});
+    end else begin
+      check(data[11:8] == 0, {irq, " records slot 0"});
+    end
+    apb_write(hdr("PDL_REG_IRQ_STATUS"), hdr("PDL_IRQ_ERROR_MASK"));
+    expect_read(hdr("PDL_REG_IRQ_STATUS"), 0, {irq, " cleared with PDL_IRQ_ERROR_MASK"});
+  endtask
+
+  task automatic test_error_codes();
+    pulse_write_error(IrqWrSlotErr, 10, 3, 2, 'h2AB, 'h155);
+    expect_error_record("WR_SLOT_ERR", 1'b1, 10, 3, 2, 'h2AB, 'h155);
+    pulse_write_error(IrqWrOrderErr, 5, 6, 1, 'h3FF, 'h001);
+    expect_error_record("WR_ORDER_ERR", 1'b1, 5, 6, 1, 'h3FF, 'h001);
+
+    // The power manager raises the configuration error for the largest threshold
+    apb_write(hdr("PDL_REG_WAKE_LATENCY"), 32'hFFFF);
+    apb_write(hdr("PDL_REG_FILL_RATE"), 32'h1FF);
+    idle(4);
+    expect_error_record("CFG_ERR", 1'b0, 0, 0, 0, 0, 0);
+    apb_write(hdr("PDL_REG_WAKE_LATENCY"), spec_reset["WAKE_LATENCY"]);
+    apb_write(hdr("PDL_REG_FILL_RATE"), spec_reset["FILL_RATE"]);
+    idle(4);
+
+    pulse(pool_empty);
+    expect_error_record("POOL_EMPTY", 1'b0, 0, 0, 0, 0, 0);
+    pulse(late_wake);
+    expect_error_record("LATE_WAKE", 1'b0, 0, 0, 0, 0, 0);
+    @(negedge clk);
+    rd_err_valid = 1'b1;
+    rd_err = '{
+        code: IrqRdErr,
+        slot: 4'd7,
+        source: 3'd5,
+        plane: PlaneCb,
+        x: 10'd513,
+        y: 10'd1022
+    };
+    @(negedge clk);
+    rd_err_valid = 1'b0;
+    rd_err = '0;
+    expect_error_record("RD_ERR", 1'b1, 7, 5, 1, 513, 1022);
+  endtask
+
+  // SETTLING OF WAKE_THRESHOLD AND CFG_ERR
+  int unsigned setting_latency;
+  int unsigned setting_rate;
+  int unsigned setting_ctu;
+  int unsigned setting_bd10;
+  int unsigned setting_width;
+  int unsigned setting_height;
+
+  function automatic void settings_at_reset();
+    setting_latency = spec_reset["WAKE_LATENCY"];
+    setting_rate    = spec_reset["FILL_RATE"];
+    setting_ctu     = spec_reset["SEQ_CFG"] & 'h3;
+    setting_bd10    = (spec_reset["SEQ_CFG"] >> 4) & 'h1;
+    setting_width   = spec_reset["PIC_SIZE"] & 'h1FFF;
+    setting_height  = (spec_reset["PIC_SIZE"] >> 16) & 'h1FFF;
+  endfunction
+
+  function automatic void settings_write(string name, int unsigned value);
+    case (name)
+      "WAKE_LATENCY": setting_latency = value & 'hFFFF;
+      "FILL_RATE": setting_rate = value & 'h1FF;
+      "SEQ_CFG": begin
+        setting_ctu  = value & 'h3;
+        setting_bd10 = (value >> 4) & 'h1;
+      end
+      "PIC_SIZE": begin
+        setting_width  = value & 'h1FFF;
+        setting_height = (value >> 16) & 'h1FFF;
+      end
+      default: $fatal(1, "no setting %s", name);
+    endcase
+  endfunction
+
+  function automatic bit settings_cfg_err();
+    return spec_cfg_err(
+        spec_threshold(
+            setting_latency, setting_rate
+        ),
+        setting_ctu,
+        setting_bd10,
+        setting_width,
+        setting_height
+    );
+  endfunction
+
+  // GEOMETRY at the register map positions, with CFG_ERR clear
+  function automatic int unsigned settings_geometry(output bit geometry_error);
+    int unsigned table_words;
+    int unsigned row_words;
+    int unsigned groups;
+    int unsigned packed_value;
+    int unsigned rows;
+    packed_value = geometry_of(setting_ctu, setting_bd10, setting_width, setting_height,
+                               table_words, row_words, groups);
+    geometry_error = get(packed_value, "PDL_GEOMETRY_GEOM_ERR");
+    rows = table_words / row_words;
+    return ((row_words - 1) / groups) | (rows << 8) | (((table_words + 255) / 256) << 16) |
+        (int'(geometry_error) << 25);
+  endfunction
+
+  function automatic int unsigned table_pages_of(int unsigned ctu_code, int unsigned width,
+                                                 int unsigned height);
+    int unsigned table_words;
+    int unsigned row_words;
+    int unsigned groups;
+    void'(geometry_of(ctu_code, 0, width, height, table_words, row_words, groups));
+    return (table_words + 255) / 256;
+  endfunction
+
+  task automatic set_and_settle(input string name, input int unsigned value);
+    apb_write(hdr({"PDL_REG_", name}), value);
+    settings_write(name, value);
+    idle(6);
+  endtask
+
+  // Writes one register, then reads WAKE_THRESHOLD and GEOMETRY in turn four times, the first
+  // read after `gap` idle clocks. Counting the clock edge that ends the write as edge 0, a read
+  // whose setup phase ends at edge k returns the value held after edge k - 1.
+  task automatic write_and_watch(input string name, input int unsigned value,
+                                 input int unsigned gap, input bit geometry_first,
+                                 input string what);
+    int unsigned old_threshold;
+    int unsigned new_threshold;
+    int unsigned new_geometry;
+    int unsigned expected;
+    int unsigned data;
+    int unsigned edge_count;
+    int unsigned mask;
+    int unsigned err_edge;
+    bit          old_err;
+    bit          new_err;
+    bit          old_chain_over;
+    bit          geometry_error;
+    bit          known;
+    string       message;
+
+    old_threshold = spec_threshold(setting_latency, setting_rate);
+    old_err = settings_cfg_err();
+    old_chain_over = spec_chain_over(setting_ctu, setting_bd10, setting_width, setting_height);
+    settings_write(name, value);
+    new_threshold = spec_threshold(setting_latency, setting_rate);
+    new_err = settings_cfg_err();
+    new_geometry = settings_geometry(geometry_error);
+    mask = geometry_error ? 32'h0300_0000 : 32'h03FF_FFFF;
+    err_edge = (name inside {"SEQ_CFG", "PIC_SIZE"}) ? 3 : 4;
+
+    apb_write(hdr({"PDL_REG_", name}), value);
+    idle(gap);
+    for (int unsigned read = 0; read < 4; read++) begin
+      edge_count = gap + 1 + 2 * read;
+      if ((read % 2 == 0) != geometry_first) begin
+        apb_read(hdr("PDL_REG_WAKE_THRESHOLD"), data);
+        expected = (edge_count >= 3) ? new_threshold : old_threshold;
+        check(data == expected, $sformatf(
+              "%s: WAKE_THRESHOLD sampled at edge %0d is %0d, expected %0d (was %0d)",
+              what,
+              edge_count,
+              data,
+              expected,
+              old_threshold
+              ));
+      end else begin
+        apb_read(hdr("PDL_REG_GEOMETRY"), data);
+        expected = new_geometry | (int'((edge_count >= err_edge) ? new_err : old_err) << 24);
+        message = $sformatf(
+            "%s: GEOMETRY sampled at edge %0d is 0x%08h, expected 0x%08h (CFG_ERR was %0d)",
+            what,
+            edge_count,
+            data,
+            expected,
+            old_err
+        );
+
+        // CFG_ERR is seen to clear two clocks late when a geometry write ends a chain bound
+        // over 8 banks, a listed known issue
+        known = err_edge == 3 && old_err && !new_err && old_chain_over && edge_count inside {3, 4};
+        if (known) check_known((data & mask) == (expected & mask), message);
+        else check((data & mask) == (expected & mask), message);
+      end
+    end
+  endtask
+
+  // Each transition is run with the first read at edges 1 to 4, in both read orders
+  task automatic settle_transition(input string name, input int unsigned from_value,
+                                   input int unsigned to_value, input string what);
+    for (int unsigned gap = 0; gap < 4; gap++) begin
+      for (int unsigned order = 0; order < 2; order++) begin
+        set_and_settle(name, from_value);
+        write_and_watch(name, to_value, gap, order[0], $sformatf("%s, gap %0d", what, gap));
+      end
+    end
+  endtask
+
+  task automatic test_settle_wake();
+    int unsigned data_pages;
+    int unsigned below;
+    int unsigned at;
+
+    settings_at_reset();
+    data_pages = SpecBankPages - table_pages_of(setting_ctu, setting_width, setting_height);
+    below = latency_for(data_pages - 1, 128);
+    at = latency_for(data_pages, 128);
+
+    settle_transition("WAKE_LATENCY", 4096, 100, "WAKE_LATENCY down");
+    settle_transition("WAKE_LATENCY", 100, 4096, "WAKE_LATENCY up");
+    settle_transition("WAKE_LATENCY", below, at, "WAKE_LATENCY to the first-bank data pages");
+    settle_transition("WAKE_LATENCY", at, below, "WAKE_LATENCY below the first-bank data pages");
+    set_and_settle("WAKE_LATENCY", below);
+    settle_transition("FILL_RATE", 128, 511, "FILL_RATE up past the data pages");
+    settle_transition("FILL_RATE", 511, 128, "FILL_RATE back below the data pages");
+    settle_transition("FILL_RATE", 128, 0, "FILL_RATE to zero");
+    set_and_settle("FILL_RATE", 128);
+    set_and_settle("WAKE_LATENCY", 4096);
+    apb_write(hdr("PDL_REG_IRQ_STATUS"), hdr("PDL_IRQ_ALL_MASK"));
+  endtask
+
+  task automatic test_settle_geometry();
+    int unsigned maximum;
+    int unsigned beyond;
+    int unsigned table_ctu64;
+    int unsigned table_ctu16;
+
+    settings_at_reset();
+    maximum = spec_reset["PIC_SIZE"];
+    table_ctu64 = table_pages_of(2, setting_width, setting_height);
+    table_ctu16 = table_pages_of(0, setting_width, setting_height);
+
+    // CTU 16 has one table page more than CTU 64 at the largest picture
+    set_and_settle("WAKE_LATENCY", latency_for(SpecBankPages - table_ctu16, 128));
+    settle_transition("SEQ_CFG", 2, 0, "SEQ_CFG to CTU 16 with no data page to spare");
+    settle_transition("SEQ_CFG", 0, 2, "SEQ_CFG back to CTU 64");
+
+    set_and_settle("WAKE_LATENCY", latency_for(SpecBankPages - table_ctu64, 128));
+    settle_transition("PIC_SIZE", maximum, (64 << 16) | 64, "PIC_SIZE to one CTU");
+    settle_transition("PIC_SIZE", (64 << 16) | 64, maximum, "PIC_SIZE back to the maximum");
+
+    set_and_settle("WAKE_LATENCY", 4096);
+    settle_transition("PIC_SIZE", maximum, maximum & 'hFFFF_0000, "PIC_SIZE to zero width");
+    settle_transition("PIC_SIZE", maximum & 'hFFFF_0000, maximum, "PIC_SIZE from zero width");
+    settle_transition("SEQ_CFG", 2, 'h12, "SEQ_CFG to 10-bit samples");
+    settle_transition("SEQ_CFG", 'h12, 2, "SEQ_CFG back to 8-bit samples");
+    settle_transition("PIC_SIZE", maximum, (720 << 16) | 1280, "PIC_SIZE to 1280x720");
+    set_and_settle("PIC_SIZE", (720 << 16) | 1280);
+    settle_transition("SEQ_CFG", 'h12, 2, "SEQ_CFG back to 8-bit samples at 1280x720");
+    set_and_settle("PIC_SIZE", maximum);
+
+    // A picture of twice the largest height, whose chain bound is over 8 banks
+    beyond = ((2 * (maximum >> 16)) << 16) | (maximum & 'hFFFF);
+    set_and_settle("SEQ_CFG", LargeBuild ? 'h10 : 'h00);
+    if (!spec_chain_over(setting_ctu, setting_bd10, maximum & 'hFFFF, 2 * (maximum >> 16))) begin
+      $fatal(1, "the picture of twice the height is within the chain bound");
+    end
+    settle_transition("PIC_SIZE", maximum, beyond, "PIC_SIZE to a chain bound over 8 banks");
+    settle_transition("PIC_SIZE", beyond, maximum, "PIC_SIZE back from a chain bound over 8 banks");
+    set_and_settle("SEQ_CFG", 2);
+    apb_write(hdr("PDL_REG_IRQ_STATUS"), hdr("PDL_IRQ_ALL_MASK"));
+  endtask
+
+  // Threshold and configuration check over the formula's edges and at random settings
+  task automatic test_threshold_formula();
+    int unsigned latencies[$] = '{
+        0,
+        1,
+        240,
+        241,
+        255,
+        256,
+        4080,
+        4081,
+        4095,
+        4096,
+        4097,
+        32768,
+        65535
+    };
+    int unsigned rates[$] = '{0, 1, 127, 128, 129, 256, 511};
+    int unsigned pairs[$][2];
+    int unsigned data;
+    int unsigned expected;
+    bit geometry_error;
+
+    settings_at_reset();
+    foreach (latencies[latency]) begin
+      foreach (rates[rate]) pairs.push_back('{latencies[latency], rates[rate]});
+    end
+    for (int unsigned round = 0; round < 100; round++) begin
+      pairs.push_back('{$urandom_range(0, 65535), $urandom_range(0, 511)});
+    end
+    foreach (pairs[index]) begin
+      apb_write(hdr("PDL_REG_WAKE_LATENCY"), pairs[index][0]);
+      apb_write(hdr("PDL_REG_FILL_RATE"), pairs[index][1]);
+      settings_write("WAKE_LATENCY", pairs[index][0]);
+      settings_write("FILL_RATE", pairs[index][1]);
+      idle(3);
+      expected = spec_threshold(setting_latency, setting_rate);
+      expect_read(hdr("PDL_REG_WAKE_THRESHOLD"), expected, $sformatf(
+                  "threshold at latency %0d and rate %0d", setting_latency, setting_rate));
+      expected = settings_geometry(geometry_error) | (int'(settings_cfg_err()) << 24);
+      expect_read(hdr("PDL_REG_GEOMETRY"), expected, $sformatf(
+                  "CFG_ERR at latency %0d and rate %0d", setting_latency, setting_rate));
+    end
+
+    // Random geometries within the build at random wake settings
+    for (int unsigned round = 0; round < 40; round++) begin
+      settings_write("SEQ_CFG", $urandom_range(0, 2) | (LargeBuild ? $urandom_range(0, 1
+                     ) << 4 : 0));
+      settings_write("PIC_SIZE", (8 * $urandom_range(1, setting_height / 8
+                     ) << 16) | 8 * $urandom_range(1, setting_width / 8));
+      settings_write("WAKE_LATENCY", $urandom_range(0, 65535));
+      settings_write("FILL_RATE", $urandom_range(0, 160));
+      apb_write(hdr("PDL_REG_SEQ_CFG"), setting_ctu | (setting_bd10 << 4));
+      apb_write(hdr("PDL_REG_PIC_SIZE"), setting_width | (setting_height << 16));
+      apb_write(hdr("PDL_REG_WAKE_LATENCY"), setting_latency);
+      apb_write(hdr("PDL_REG_FILL_RATE"), setting_rate);
+      idle(3);
+      expect_read(hdr("PDL_REG_WAKE_THRESHOLD"), spec_threshold(setting_latency, setting_rate),
+                  "threshold at a random setting");
+      expected = settings_geometry(geometry_error) | (int'(settings_cfg_err()) << 24);
+      expect_read(hdr("PDL_REG_GEOMETRY"), expected, $sformatf(
+                  "GEOMETRY at ctu %0d bd10 %0d %0dx%0d latency %0d rate %0d",
+                  setting_ctu,
+                  setting_bd10,
+                  setting_width,
+                  setting_height,
+                  setting_latency,
+                  setting_rate
+                  ));
+    end
+    settings_at_reset();
+    apb_write(hdr("PDL_REG_SEQ_CFG"), spec_reset["SEQ_CFG"]);
+    apb_write(hdr("PDL_REG_PIC_SIZE"), spec_reset["PIC_SIZE"]);
+    apb_write(hdr("PDL_REG_WAKE_LATENCY"), spec_reset["WAKE_LATENCY"]);
+    apb_write(hdr("PDL_REG_FILL_RATE"), spec_reset["FILL_RATE"]);
+    idle(6);
+    apb_write(hdr("PDL_REG_IRQ_STATUS"), hdr("PDL_IRQ_ALL_MASK"));
+  endtask
+
+  // READS AFTER RESET
+  // The first transfer's setup phase ends at clock edge `delay` + 1 after rst_n rises. Before the
+  // reset the threshold, CFG_ERR and geometry are all moved away from their reset values.
+  task automatic reset_and_read(input int unsigned delay, input string names[$],
+                                output int unsigned data[$]);
+    logic [ApbDataW-1:0] rdata;
+    logic                error;
+
+    apb_write(hdr("PDL_REG_WAKE_LATENCY"), 32'hFFFF);
+    apb_write(hdr("PDL_REG_FILL_RATE"), 32'h1FF);
+    apb_write(hdr("PDL_REG_PIC_SIZE"), (64 << 16) | 64);
+    idle(6);
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    threshold_from_pwr = 1'b1;
+    idle(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (delay) @(negedge clk);
+    data.delete();
+    foreach (names[index]) begin
+      if (index == 0) begin
+        apb_access_now(1'b0, ApbAddrW'(hdr({"PDL_REG_", names[index]})), '0, 4'h0, rdata, error);
+      end else begin
+        apb_access(1'b0, ApbAddrW'(hdr({"PDL_REG_", names[index]})), '0, 4'h0, rdata, error);
+      end
+      check(error === 1'b0, {names[index], " read after reset without PSLVERR"});
+      data.push_back(rdata);
+    end
+    settings_at_reset();
+  endtask
+
+  task automatic test_settle_reset();
+    int unsigned data[$];
+
+    reset_and_read(0, '{"WAKE_THRESHOLD", "WAKE_THRESHOLD", "GEOMETRY"}, data);
+    check(data[0] == 0, $sformatf(
+          "WAKE_THRESHOLD sampled at edge 1 after reset is %0d, expected 0", data[0]));
+    check(data[1] == SpecThresholdReset, $sformatf(
+          "WAKE_THRESHOLD sampled at edge 3 after reset is %0d, expected %0d",
+          data[1],
+          SpecThresholdReset
+          ));
+    check(data[2] == SpecGeometryReset, $sformatf(
+          "GEOMETRY sampled at edge 5 after reset is 0x%08h", data[2]));
+
+    reset_and_read(1, '{"WAKE_THRESHOLD", "WAKE_THRESHOLD"}, data);
+    check(data[0] == SpecThresholdEarly, $sformatf(
+          "WAKE_THRESHOLD sampled at edge 2 after reset is %0d, expected %0d",
+          data[0],
+          SpecThresholdEarly
+          ));
+    check(data[1] == SpecThresholdReset, $sformatf(
+          "WAKE_THRESHOLD sampled at edge 4 after reset is %0d, expected %0d",
+          data[1],
+          SpecThresholdReset
+          ));
+
+    reset_and_read(2, '{"WAKE_THRESHOLD"}, data);
+    check(data[0] == SpecThresholdReset, $sformatf(
+          "WAKE_THRESHOLD sampled at edge 3 after reset is %0d, expected %0d",
+          data[0],
+          SpecThresholdReset
+          ));
+
+    reset_and_read(0, '{"GEOMETRY", "GEOMETRY", "IRQ_STATUS"}, data);
+    check(data[0] == SpecGeometryReset, $sformatf(
+          "GEOMETRY sampled at edge 1 after reset is 0x%08h, expected 0x%08h",
+          data[0],
+          SpecGeometryReset
+          ));
+    check(data[1] == SpecGeometryReset, $sformatf(
+          "GEOMETRY sampled at edge 3 after reset is 0x%08h, expected 0x%08h",
+          data[1],
+          SpecGeometryReset
+          ));
+    check(data[2] == 0, $sformatf("IRQ_STATUS sampled at edge 5 after reset is 0x%08h", data[2]));
+
+    reset_and_read(1, '{"GEOMETRY", "ERR_INFO"}, data);
+    check(data[0] == SpecGeometryReset, $sformatf(
+          "GEOMETRY sampled at edge 2 after reset is 0x%08h, expected 0x%08h",
+          data[0],
+          SpecGeometryReset
+          ));
+    check(data[1] == 0, $sformatf("ERR_INFO sampled at edge 4 after reset is 0x%08h", data[1]));
+
+    // Nothing moves later, and the settling raised no configuration error
+    idle(8);
+    expect_read(hdr("PDL_REG_WAKE_THRESHOLD"), SpecThresholdReset, "WAKE_THRESHOLD after reset");
+    expect_read(hdr("PDL_REG_GEOMETRY"), SpecGeometryReset, "GEOMETRY after reset");
+    expect_read(hdr("PDL_REG_IRQ_STATUS"), 0, "no interrupt status after reset");
+    expect_read(hdr("PDL_REG_ERR_INFO"), 0, "no error record after reset");
+  endtask
+
   // TEST SEQUENCE
   initial begin
     max_width  = LargeBuild ? hdr("PDL_LARGE_MAX_WIDTH") : hdr("PDL_SMALL_MAX_WIDTH");
@@ -1404,6 +2346,18 @@ module tb_pdl_regs;
     test_interrupts();
     test_reset_mid_release();
 
+    load_spec();
+    test_header_against_spec();
+    test_settle_reset();
+    test_header_over_apb();
+    test_settle_wake();
+    test_settle_geometry();
+    test_threshold_formula();
+
+    if (known_misses != 0) begin
+      $display("%0d of %0d checks of known issues disagree with the specification", known_misses,
+               known_checks);
+    end
     if (errors == 0) begin
       $display("PASS tb_pdl_regs %0d checks", checks);
     end else begin

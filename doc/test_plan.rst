@@ -494,8 +494,9 @@ reset and picture tests run on two to five seeds each.
 Registers
 ~~~~~~~~~
 
-``make -C dv/unit/regs test`` runs the register block alone on both builds
-with fixed seeds (1101 small, 2202 large). Its expected values come from
+``make -C dv/unit/regs test`` runs the register block, with the power manager
+beside it, on both builds with fixed seeds (1101 small, 2202 large). Its
+expected values come from the register map, typed into the test, from
 ``sw/pdl_regs.h``, compiled into the test through DPI-C, and from a geometry
 reference written in C with plain division. It checks:
 
@@ -517,10 +518,34 @@ reference written in C with plain division. It checks:
 - the interrupt bits, ``irq_o``, the first-error record and its priority, and
   an event in the clock of its own clearing write;
 - reset in the middle of a release, and a transfer in the first clock after
-  reset.
+  reset;
+- every macro of the header against the register map: offsets, field
+  positions and widths (also through PDL_GET and PDL_SET), reset values,
+  build maxima, codes, PDL_MASK and the per-slot and per-entry macros. The
+  names are listed from the header at build time, and a macro without a
+  check fails the test;
+- the header over APB: reset values at its offsets, the bits of every
+  read-write register, the slot registers with chain inputs at the register
+  map positions, SLOT_STATE and RELEASED of all 16 slots, and the code, slot,
+  source, plane and position recorded for each kind of error;
+- WAKE_THRESHOLD and GEOMETRY.CFG_ERR after writes of WAKE_LATENCY,
+  FILL_RATE, SEQ_CFG and PIC_SIZE, read with the setup phase ending at each
+  of the first ten clock edges after the write. The transitions cross the
+  first bank's data pages, GEOM_ERR and a chain bound over 8 banks, and the
+  expected values come from the threshold formula and the configuration
+  check of the specification;
+- the threshold and CFG_ERR at 191 wake settings (the edges of the formula
+  and random ones) and at 40 random geometries;
+- WAKE_THRESHOLD, GEOMETRY, IRQ_STATUS and ERR_INFO in the first transfers
+  after reset, with the setup phase ending at the first, second and third
+  clock edge.
 
-The bench drives WAKE_THRESHOLD and CFG_ERR as inputs, so their settling
-after a write and after reset is not checked there. A carry into
+The power manager in this test sees no allocation, page take or release,
+and it is connected to the register block by port name, so the wiring of
+the top level is not part of the test. The earlier parts drive
+WAKE_THRESHOLD and CFG_ERR from the testbench, and the parts from the
+header over APB on take them from the power manager. A check of a listed
+known issue prints ``KNOWN ISSUE`` and does not fail the test. A carry into
 CNT_BANK_ON_HI is not reached, because it needs more than 10^8 clocks. The
 test drives its inputs and samples the outputs on the falling clock edge.
 

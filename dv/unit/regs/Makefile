@@ -47,8 +47,9 @@ test: test-small test-large
 
 $(NAMES): $(ROOT)/sw/pdl_regs.h
 	mkdir -p $(@D)
-	sed -n 's/^#define[[:space:]]\{1,\}\(PDL_[A-Za-z0-9_]*\)[[:space:](].*/"\1",/p' $< > $@
-	test -s $@
+	sed -n 's/^#define[[:space:]]\{1,\}\(PDL_[A-Za-z0-9_]*\)[[:space:](].*/"\1",/p' $< > $@.tmp
+	test -s $@.tmp
+	mv $@.tmp $@
 
 $(BUILD_DIR)/small/Vtb_pdl_regs: $(RTL) $(PWR_RTL) $(TB) $(ROOT)/sw/pdl_regs.h $(NAMES)
 	mkdir -p $(BUILD_DIR)/small

@@ -1641,17 +1641,30 @@ module tb_pdl_regs;
     int unsigned geometry;
     geometry = geometry_of(ctu_code, bd10, width, height, table_words, row_words, groups);
     if (get(geometry, "PDL_GEOMETRY_GEOM_ERR") != 0) return 1'b1;
-    return (threshold >= SpecBankPages - (table_words + 255) / 256) || spec_chain_over(
-        ctu_code, bd10, width, height
-    );
+    if (spec_chain_over(ctu_code, bd10, width, height)) return 1'b1;
+    return threshold >= SpecBankPages - (table_words + 255) / 256;
   endfunction
 
-  // Smallest wake latency at the given fill rate whose threshold is the one asked for
+  // Smallest wake latency at the given fill rate whose threshold is the one asked for, or 65,536
+  // when there is none
   function automatic int unsigned latency_for(int unsigned threshold, int unsigned rate);
-    for (int unsigned latency = 0; latency < 65536; latency++) begin
-      if (spec_threshold(latency, rate) == threshold) return latency;
+    longint unsigned below;
+    longint unsigned latency = 0;
+    if (threshold < SpecNumCtx + 2) return 65536;
+    below = longint'(threshold - SpecNumCtx - 2) * 32768;
+    if (below >= SpecRunAhead * 128 && rate != 0) latency = (below - SpecRunAhead * 128) / rate + 1;
+    if (latency > 65535 || spec_threshold(int'(latency), rate) != threshold) return 65536;
+    return int'(latency);
+  endfunction
+
+  // Lowest fill rate from 128 up at which the threshold and the one below it can both be set
+  function automatic int unsigned rate_for(int unsigned threshold);
+    for (int unsigned rate = 128; rate < 512; rate++) begin
+      if (latency_for(threshold, rate) < 65536 && latency_for(threshold - 1, rate) < 65536) begin
+        return rate;
+      end
     end
-    $fatal(1, "no wake latency gives a threshold of %0d at fill rate %0d", threshold, rate);
+    $fatal(1, "no wake setting gives a threshold of %0d", threshold);
     return 0;
   endfunction
 
@@ -1660,9 +1673,11 @@ module tb_pdl_regs;
     int unsigned got;
     int unsigned set;
     int unsigned value;
-    int unsigned values   [3];
+    int unsigned values      [3];
     int unsigned expected;
     string       name;
+    string       shift_macro;
+    string       mask_macro;
 
     foreach (spec_macro[macro]) begin
       check(hdr(macro) == spec_macro[macro], $sformatf(
@@ -1672,26 +1687,17 @@ module tb_pdl_regs;
 
     // Field positions, and PDL_GET and PDL_SET on every field
     foreach (spec_shift[field]) begin
-      check(hdr({field, "_SHIFT"}) == spec_shift[field], $sformatf(
-            "%s_SHIFT is %0d, the register map gives %0d",
-            field,
-            hdr(
-                {field, "_SHIFT"}
-            ),
-            spec_shift[field]
-            ));
-      check(hdr({field, "_MASK"}) == spec_mask(field), $sformatf(
-            "%s_MASK is 0x%08h, the register map gives 0x%08h",
-            field,
-            hdr(
-                {field, "_MASK"}
-            ),
-            spec_mask(
-                field
-            )
-            ));
-      macro_checked[{field, "_SHIFT"}] = 1'b1;
-      macro_checked[{field, "_MASK"}] = 1'b1;
+      shift_macro = {field, "_SHIFT"};
+      mask_macro  = {field, "_MASK"};
+      expected    = spec_mask(field);
+      check(
+          hdr(shift_macro) == spec_shift[field], $sformatf(
+          "%s is %0d, the register map gives %0d", shift_macro, hdr(shift_macro), spec_shift[field]
+          ));
+      check(hdr(mask_macro) == expected, $sformatf(
+            "%s is 0x%08h, the register map gives 0x%08h", mask_macro, hdr(mask_macro), expected));
+      macro_checked[shift_macro] = 1'b1;
+      macro_checked[mask_macro] = 1'b1;
       values = '{32'hFFFF_FFFF, $urandom, $urandom};
       foreach (values[index]) begin
         value = values[index];
@@ -1720,8 +1726,8 @@ module tb_pdl_regs;
         check(pdl_hdr_slot_reg(slot, offset) == 'h100 + 16 * slot + offset, $sformatf(
               "PDL_REG_SLOT(%0d, %0d)", slot, offset));
       end
-      check(pdl_hdr_slot_state_shift(slot) == 2 * slot, $sformatf("PDL_SLOT_STATE_SHIFT(%0d)", slot
-            ));
+      name = $sformatf("PDL_SLOT_STATE_SHIFT(%0d)", slot);
+      check(pdl_hdr_slot_state_shift(slot) == 2 * slot, name);
       check(pdl_hdr_slot_state_mask(slot) == 3 << (2 * slot), $sformatf(
             "PDL_SLOT_STATE_MASK(%0d)", slot));
       check(pdl_hdr_released_shift(slot) == slot, $sformatf("PDL_RELEASED_SHIFT(%0d)", slot));
@@ -1740,8 +1746,8 @@ module tb_pdl_regs;
             "PDL_CHAIN_VALID_MASK(%0d)", entry));
     end
     foreach (spec_irq_bit[irq]) begin
-      check(pdl_hdr_err_code(spec_irq_bit[irq]) == spec_irq_bit[irq] + 1, {"PDL_ERR_CODE of ", irq
-            });
+      name = {"PDL_ERR_CODE of ", irq};
+      check(pdl_hdr_err_code(spec_irq_bit[irq]) == spec_irq_bit[irq] + 1, name);
     end
     macro_checked["PDL_REG_SLOT"] = 1'b1;
     macro_checked["PDL_SLOT_STATE_SHIFT"] = 1'b1;
@@ -1780,7 +1786,7 @@ module tb_pdl_regs;
     end
     expect_read(hdr("PDL_REG_ERR_INFO"), hdr("PDL_ERR_CODE_NONE"), "ERR_INFO records nothing");
 
-    // Read-write fields take exactly their bits
+    // Read-write registers keep only their fields
     written = 32'hFFFF_FFFF & ~put("PDL_SEQ_CFG_CTU", 1);
     apb_write(hdr("PDL_REG_SEQ_CFG"), written);
     expect_read(hdr("PDL_REG_SEQ_CFG"), 32'h0000_0012, "SEQ_CFG bits");
@@ -1956,15 +1962,8 @@ module tb_pdl_regs;
   endfunction
 
   function automatic bit settings_cfg_err();
-    return spec_cfg_err(
-        spec_threshold(
-            setting_latency, setting_rate
-        ),
-        setting_ctu,
-        setting_bd10,
-        setting_width,
-        setting_height
-    );
+    int unsigned threshold = spec_threshold(setting_latency, setting_rate);
+    return spec_cfg_err(threshold, setting_ctu, setting_bd10, setting_width, setting_height);
   endfunction
 
   // GEOMETRY at the register map positions, with CFG_ERR clear
@@ -1978,8 +1977,8 @@ module tb_pdl_regs;
                                table_words, row_words, groups);
     geometry_error = get(packed_value, "PDL_GEOMETRY_GEOM_ERR");
     rows = table_words / row_words;
-    return ((row_words - 1) / groups) | (rows << 8) | (((table_words + 255) / 256) << 16) |
-        (int'(geometry_error) << 25);
+    return (((row_words - 1) / groups) & 'hFF) | ((rows & 'hFF) << 8) |
+        ((((table_words + 255) / 256) & 'hFF) << 16) | (int'(geometry_error) << 25);
   endfunction
 
   function automatic int unsigned table_pages_of(int unsigned ctu_code, int unsigned width,
@@ -1995,6 +1994,12 @@ module tb_pdl_regs;
     apb_write(hdr({"PDL_REG_", name}), value);
     settings_write(name, value);
     idle(6);
+  endtask
+
+  task automatic set_threshold(input int unsigned threshold);
+    int unsigned rate = rate_for(threshold);
+    set_and_settle("FILL_RATE", rate);
+    set_and_settle("WAKE_LATENCY", latency_for(threshold, rate));
   endtask
 
   // Writes one register, then reads WAKE_THRESHOLD and GEOMETRY in turn four times, the first
@@ -2079,20 +2084,23 @@ module tb_pdl_regs;
     int unsigned data_pages;
     int unsigned below;
     int unsigned at;
+    int unsigned rate;
 
     settings_at_reset();
     data_pages = SpecBankPages - table_pages_of(setting_ctu, setting_width, setting_height);
-    below = latency_for(data_pages - 1, 128);
-    at = latency_for(data_pages, 128);
+    rate = rate_for(data_pages);
+    below = latency_for(data_pages - 1, rate);
+    at = latency_for(data_pages, rate);
 
     settle_transition("WAKE_LATENCY", 4096, 100, "WAKE_LATENCY down");
     settle_transition("WAKE_LATENCY", 100, 4096, "WAKE_LATENCY up");
+    set_and_settle("FILL_RATE", rate);
     settle_transition("WAKE_LATENCY", below, at, "WAKE_LATENCY to the first-bank data pages");
     settle_transition("WAKE_LATENCY", at, below, "WAKE_LATENCY below the first-bank data pages");
     set_and_settle("WAKE_LATENCY", below);
-    settle_transition("FILL_RATE", 128, 511, "FILL_RATE up past the data pages");
-    settle_transition("FILL_RATE", 511, 128, "FILL_RATE back below the data pages");
-    settle_transition("FILL_RATE", 128, 0, "FILL_RATE to zero");
+    settle_transition("FILL_RATE", rate, 511, "FILL_RATE up past the data pages");
+    settle_transition("FILL_RATE", 511, rate, "FILL_RATE back below the data pages");
+    settle_transition("FILL_RATE", rate, 0, "FILL_RATE to zero");
     set_and_settle("FILL_RATE", 128);
     set_and_settle("WAKE_LATENCY", 4096);
     apb_write(hdr("PDL_REG_IRQ_STATUS"), hdr("PDL_IRQ_ALL_MASK"));
@@ -2110,14 +2118,15 @@ module tb_pdl_regs;
     table_ctu16 = table_pages_of(0, setting_width, setting_height);
 
     // CTU 16 has one table page more than CTU 64 at the largest picture
-    set_and_settle("WAKE_LATENCY", latency_for(SpecBankPages - table_ctu16, 128));
+    set_threshold(SpecBankPages - table_ctu16);
     settle_transition("SEQ_CFG", 2, 0, "SEQ_CFG to CTU 16 with no data page to spare");
     settle_transition("SEQ_CFG", 0, 2, "SEQ_CFG back to CTU 64");
 
-    set_and_settle("WAKE_LATENCY", latency_for(SpecBankPages - table_ctu64, 128));
+    set_threshold(SpecBankPages - table_ctu64);
     settle_transition("PIC_SIZE", maximum, (64 << 16) | 64, "PIC_SIZE to one CTU");
     settle_transition("PIC_SIZE", (64 << 16) | 64, maximum, "PIC_SIZE back to the maximum");
 
+    set_and_settle("FILL_RATE", 128);
     set_and_settle("WAKE_LATENCY", 4096);
     settle_transition("PIC_SIZE", maximum, maximum & 'hFFFF_0000, "PIC_SIZE to zero width");
     settle_transition("PIC_SIZE", maximum & 'hFFFF_0000, maximum, "PIC_SIZE from zero width");
@@ -2128,11 +2137,12 @@ module tb_pdl_regs;
     settle_transition("SEQ_CFG", 'h12, 2, "SEQ_CFG back to 8-bit samples at 1280x720");
     set_and_settle("PIC_SIZE", maximum);
 
-    // A picture of twice the largest height, whose chain bound is over 8 banks
-    beyond = ((2 * (maximum >> 16)) << 16) | (maximum & 'hFFFF);
+    // A geometry beyond the build whose chain bound is over 8 banks, with every GEOMETRY field
+    // still in range
+    beyond = LargeBuild ? (4080 << 16) | 4080 : (2176 << 16) | 1920;
     set_and_settle("SEQ_CFG", LargeBuild ? 'h10 : 'h00);
-    if (!spec_chain_over(setting_ctu, setting_bd10, maximum & 'hFFFF, 2 * (maximum >> 16))) begin
-      $fatal(1, "the picture of twice the height is within the chain bound");
+    if (!spec_chain_over(setting_ctu, setting_bd10, beyond & 'hFFFF, beyond >> 16)) begin
+      $fatal(1, "the geometry beyond the build is within the chain bound");
     end
     settle_transition("PIC_SIZE", maximum, beyond, "PIC_SIZE to a chain bound over 8 banks");
     settle_transition("PIC_SIZE", beyond, maximum, "PIC_SIZE back from a chain bound over 8 banks");
@@ -2159,8 +2169,12 @@ module tb_pdl_regs;
     };
     int unsigned rates[$] = '{0, 1, 127, 128, 129, 256, 511};
     int unsigned pairs[$][2];
-    int unsigned data;
     int unsigned expected;
+    int unsigned ctu_code;
+    int unsigned bd10;
+    int unsigned width;
+    int unsigned height;
+    string what;
     bit geometry_error;
 
     settings_at_reset();
@@ -2186,29 +2200,32 @@ module tb_pdl_regs;
 
     // Random geometries within the build at random wake settings
     for (int unsigned round = 0; round < 40; round++) begin
-      settings_write("SEQ_CFG", $urandom_range(0, 2) | (LargeBuild ? $urandom_range(0, 1
-                     ) << 4 : 0));
-      settings_write("PIC_SIZE", (8 * $urandom_range(1, setting_height / 8
-                     ) << 16) | 8 * $urandom_range(1, setting_width / 8));
+      ctu_code = $urandom_range(0, 2);
+      bd10     = LargeBuild ? $urandom_range(0, 1) : 0;
+      width    = 8 * $urandom_range(1, max_width / 8);
+      height   = 8 * $urandom_range(1, max_height / 8);
+      settings_write("SEQ_CFG", ctu_code | (bd10 << 4));
+      settings_write("PIC_SIZE", width | (height << 16));
       settings_write("WAKE_LATENCY", $urandom_range(0, 65535));
       settings_write("FILL_RATE", $urandom_range(0, 160));
-      apb_write(hdr("PDL_REG_SEQ_CFG"), setting_ctu | (setting_bd10 << 4));
-      apb_write(hdr("PDL_REG_PIC_SIZE"), setting_width | (setting_height << 16));
+      apb_write(hdr("PDL_REG_SEQ_CFG"), ctu_code | (bd10 << 4));
+      apb_write(hdr("PDL_REG_PIC_SIZE"), width | (height << 16));
       apb_write(hdr("PDL_REG_WAKE_LATENCY"), setting_latency);
       apb_write(hdr("PDL_REG_FILL_RATE"), setting_rate);
       idle(3);
-      expect_read(hdr("PDL_REG_WAKE_THRESHOLD"), spec_threshold(setting_latency, setting_rate),
-                  "threshold at a random setting");
+      what = $sformatf(
+          "ctu %0d bd10 %0d %0dx%0d latency %0d rate %0d",
+          ctu_code,
+          bd10,
+          width,
+          height,
+          setting_latency,
+          setting_rate
+      );
+      expect_read(hdr("PDL_REG_WAKE_THRESHOLD"), spec_threshold(setting_latency, setting_rate), {
+                  "threshold at ", what});
       expected = settings_geometry(geometry_error) | (int'(settings_cfg_err()) << 24);
-      expect_read(hdr("PDL_REG_GEOMETRY"), expected, $sformatf(
-                  "GEOMETRY at ctu %0d bd10 %0d %0dx%0d latency %0d rate %0d",
-                  setting_ctu,
-                  setting_bd10,
-                  setting_width,
-                  setting_height,
-                  setting_latency,
-                  setting_rate
-                  ));
+      expect_read(hdr("PDL_REG_GEOMETRY"), expected, {"GEOMETRY at ", what});
     end
     settings_at_reset();
     apb_write(hdr("PDL_REG_SEQ_CFG"), spec_reset["SEQ_CFG"]);
@@ -2252,59 +2269,33 @@ module tb_pdl_regs;
     settings_at_reset();
   endtask
 
+  function automatic void check_sample(int unsigned data, int unsigned expected, string what);
+    check(data == expected, $sformatf("%s is 0x%0h, expected 0x%0h", what, data, expected));
+  endfunction
+
   task automatic test_settle_reset();
     int unsigned data[$];
 
     reset_and_read(0, '{"WAKE_THRESHOLD", "WAKE_THRESHOLD", "GEOMETRY"}, data);
-    check(data[0] == 0, $sformatf(
-          "WAKE_THRESHOLD sampled at edge 1 after reset is %0d, expected 0", data[0]));
-    check(data[1] == SpecThresholdReset, $sformatf(
-          "WAKE_THRESHOLD sampled at edge 3 after reset is %0d, expected %0d",
-          data[1],
-          SpecThresholdReset
-          ));
-    check(data[2] == SpecGeometryReset, $sformatf(
-          "GEOMETRY sampled at edge 5 after reset is 0x%08h", data[2]));
+    check_sample(data[0], 0, "WAKE_THRESHOLD sampled at edge 1 after reset");
+    check_sample(data[1], SpecThresholdReset, "WAKE_THRESHOLD sampled at edge 3 after reset");
+    check_sample(data[2], SpecGeometryReset, "GEOMETRY sampled at edge 5 after reset");
 
     reset_and_read(1, '{"WAKE_THRESHOLD", "WAKE_THRESHOLD"}, data);
-    check(data[0] == SpecThresholdEarly, $sformatf(
-          "WAKE_THRESHOLD sampled at edge 2 after reset is %0d, expected %0d",
-          data[0],
-          SpecThresholdEarly
-          ));
-    check(data[1] == SpecThresholdReset, $sformatf(
-          "WAKE_THRESHOLD sampled at edge 4 after reset is %0d, expected %0d",
-          data[1],
-          SpecThresholdReset
-          ));
+    check_sample(data[0], SpecThresholdEarly, "WAKE_THRESHOLD sampled at edge 2 after reset");
+    check_sample(data[1], SpecThresholdReset, "WAKE_THRESHOLD sampled at edge 4 after reset");
 
     reset_and_read(2, '{"WAKE_THRESHOLD"}, data);
-    check(data[0] == SpecThresholdReset, $sformatf(
-          "WAKE_THRESHOLD sampled at edge 3 after reset is %0d, expected %0d",
-          data[0],
-          SpecThresholdReset
-          ));
+    check_sample(data[0], SpecThresholdReset, "WAKE_THRESHOLD sampled at edge 3 after reset");
 
     reset_and_read(0, '{"GEOMETRY", "GEOMETRY", "IRQ_STATUS"}, data);
-    check(data[0] == SpecGeometryReset, $sformatf(
-          "GEOMETRY sampled at edge 1 after reset is 0x%08h, expected 0x%08h",
-          data[0],
-          SpecGeometryReset
-          ));
-    check(data[1] == SpecGeometryReset, $sformatf(
-          "GEOMETRY sampled at edge 3 after reset is 0x%08h, expected 0x%08h",
-          data[1],
-          SpecGeometryReset
-          ));
-    check(data[2] == 0, $sformatf("IRQ_STATUS sampled at edge 5 after reset is 0x%08h", data[2]));
+    check_sample(data[0], SpecGeometryReset, "GEOMETRY sampled at edge 1 after reset");
+    check_sample(data[1], SpecGeometryReset, "GEOMETRY sampled at edge 3 after reset");
+    check_sample(data[2], 0, "IRQ_STATUS sampled at edge 5 after reset");
 
     reset_and_read(1, '{"GEOMETRY", "ERR_INFO"}, data);
-    check(data[0] == SpecGeometryReset, $sformatf(
-          "GEOMETRY sampled at edge 2 after reset is 0x%08h, expected 0x%08h",
-          data[0],
-          SpecGeometryReset
-          ));
-    check(data[1] == 0, $sformatf("ERR_INFO sampled at edge 4 after reset is 0x%08h", data[1]));
+    check_sample(data[0], SpecGeometryReset, "GEOMETRY sampled at edge 2 after reset");
+    check_sample(data[1], 0, "ERR_INFO sampled at edge 4 after reset");
 
     // Nothing moves later, and the settling raised no configuration error
     idle(8);

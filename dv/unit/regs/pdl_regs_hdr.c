@@ -221,7 +221,7 @@ struct field_entry {
 
 static const struct field_entry field_table[] = {HDR_FIELDS(FIELD_ENTRY)};
 
-/* Applies PDL_GET and PDL_SET of a field to a value; returns 0 for an unknown field */
+/* Applies PDL_GET and PDL_SET of a field to a value, or returns 0 for an unknown field */
 int pdl_hdr_field(const char *name, unsigned value, unsigned *got, unsigned *set) {
   for (unsigned index = 0; index < sizeof(field_table) / sizeof(field_table[0]); index++) {
     if (strcmp(field_table[index].name, name) == 0) {

@@ -25,10 +25,14 @@ in the first clock after reset (see `Reset`_).
 - WAKE_THRESHOLD and GEOMETRY.CFG_ERR come from the power manager's pipeline and
   lag behind. WAKE_THRESHOLD changes at the second clock edge after a write of
   WAKE_LATENCY or FILL_RATE takes effect. CFG_ERR changes at the third edge after
-  such a write, and at the second edge after a write of SEQ_CFG or PIC_SIZE. With
+  such a write, and at the second edge after a write of SEQ_CFG or PIC_SIZE. The
+  chain bound part of the check (see `Geometry`_) takes two more register stages,
+  because it multiplies the row pages by the CTU rows, so after a write of SEQ_CFG
+  or PIC_SIZE that part follows at the fourth edge. A geometry write that ends a
+  chain bound over 8 banks therefore leaves CFG_ERR set until the fourth edge. With
   back-to-back transfers the new WAKE_THRESHOLD is read from the second transfer
   after the write, and the new CFG_ERR from the third (the second after a write of
-  the geometry).
+  the geometry, and the third where the chain bound part changes).
 - PPROT is not decoded. Every access is treated alike.
 - Reads have no side effect, except that a read of CNT_BANK_ON_LO captures the upper
   half of the bank-on counter for CNT_BANK_ON_HI.

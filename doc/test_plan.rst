@@ -544,8 +544,7 @@ The power manager in this test sees no allocation, page take or release,
 and it is connected to the register block by port name, so the wiring of
 the top level is not part of the test. The earlier parts drive
 WAKE_THRESHOLD and CFG_ERR from the testbench. From the reads after reset
-onward, both come from the power manager. A check of a listed known issue
-prints ``KNOWN ISSUE`` and does not fail the test. A carry into
+onward, both come from the power manager. A carry into
 CNT_BANK_ON_HI is not reached, because it needs more than 10^8 clocks. The
 test drives its inputs and samples the outputs on the falling clock edge.
 

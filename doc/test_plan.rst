@@ -562,8 +562,8 @@ Gate level
 
 ``make pnr`` ends with ``dv/gate/run.sh`` on the synthesized netlist of the
 layout build. The netlist is started from X in Icarus and must leave reset
-with every control output known, and ``rd_errors`` (line of
-``dv/gate/tests.list``, seed 5101) runs on it in Verilator. Neither is part of
+with every control output known, and the six tests of ``dv/gate/tests.list``
+(``rd_errors`` with seed 5101 first) run on it in Verilator. Neither is part of
 ``make test``.
 
 Motion trace

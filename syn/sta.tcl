@@ -76,7 +76,7 @@ proc matching {objects pattern} {
 }
 set rd_ready [get_ports rd_req_ready_o*]
 set wr_ready [get_ports wr_ready_o]
-set counters [matching [all_registers -data_pins] {u_cnt/count_o}]
+set counters [matching [all_registers -data_pins] {u_cnt/}]
 set table_rows [matching [all_registers -clock_pins] {u_table/committed_q}]
 set macros [get_cells -hierarchical -filter "ref_name =~ fakeram*"]
 set data_addr [matching [get_pins -of_objects $macros -filter "direction == input"] {u_data/.*addr_in}]

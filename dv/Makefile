@@ -5,7 +5,8 @@ JOBS ?= 2
 
 .PHONY: test unit top model-selftest pack regs loc rc coverage
 
-test: unit top
+# The top level first, because its model builds and longest runs set the length of the run
+test: top unit
 
 unit: model-selftest pack regs loc rc
 

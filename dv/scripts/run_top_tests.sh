@@ -1,67 +1,98 @@
 #!/usr/bin/env bash
+# Usage: run_top_tests.sh order BUILDS TIMES LIST...
+#        run_top_tests.sh run VTOP BUILD TEST SEED BUDGET [COVERAGE_DIR]
+#        run_top_tests.sh report LIST VTOP BUILDS RUNS_MADE [TIMES_OUT]
 set -uo pipefail
 
-list=${1:?usage: run_top_tests.sh LIST VTOP BUILDS [JOBS [COVERAGE_DIR]]}
-vtop=${2:?build folder}
-builds=${3:?builds}
-jobs=${4:-2}
+# RUN ORDER
+# Prints build/test/seed/budget for every run of the lists on the chosen builds, the longest
+# first by the CPU seconds of the times file. A run the file does not know goes first.
+order() {
+  local builds=$1 times=$2
+  shift 2
+  awk -v builds=" $builds " -v times="$times" '
+    BEGIN {
+      while ((getline line < times) > 0)
+        if (line !~ /^#/ && split(line, field, " ") >= 4) seconds[field[1] " " field[2]] = field[4]
+    }
+    $1 ~ /^#/ || NF < 4 || index(builds, " " $1 " ") == 0 { next }
+    {
+      key = $1 " " $2
+      print ((key in seconds) ? seconds[key] : 1e9), $1 "/" $2 "/" $3 "/" $4
+    }' "$@" | sort -k1,1gr -s | cut -d' ' -f2
+}
 
-# With a coverage folder the tests run on the coverage models, one data file per test
-coverage=${5:-}
-model=Vpdl_tb
-[ -n "$coverage" ] && model=cov/Vpdl_tb
-
-runs=$(mktemp)
-trap 'rm -f "$runs"' EXIT
-
-while read -r build test seed budget status reason; do
-  case "$build" in ''|'#'*) continue ;; esac
-  [[ " $builds " == *" $build "* ]] || continue
-  echo "$build $test $seed $budget $status" >> "$runs"
-done < "$list"
-
-run_one() {
-  local build=$1 test=$2 seed=$3 budget=$4
-  local logs=$vtop/$build/logs data=()
+# ONE RUN
+# Never fails, so that make goes on with the other runs. The log and the verdict are read by
+# report.
+run() {
+  local vtop=$1 build=$2 test=$3 seed=$4 budget=$5 coverage=${6:-}
+  local logs=$vtop/$build/logs model=$vtop/$build/Vpdl_tb data=()
   mkdir -p "$logs"
+  rm -f "$logs/$test.log" "$logs/$test.time"
   if [ -n "$coverage" ]; then
+    model=$vtop/$build/cov/Vpdl_tb
     mkdir -p "$coverage/$build"
     rm -f "$coverage/$build/$test.$seed.dat"
     data=(+verilator+coverage+file+"$coverage/$build/$test.$seed.dat")
   fi
-  "$vtop/$build/$model" +test="$test" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +budget="$budget" +content="$vtop/content/$build" "${data[@]}" > "$logs/$test.log" 2>&1
+  TIMEFORMAT='%R %U %S'
+  {
+    time "$model" +test="$test" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+      +budget="$budget" +content="$vtop/content/$build" "${data[@]}" >"$logs/$test.log" 2>&1
+  } 2>"$logs/$test.time"
+  return 0
 }
-export -f run_one
-export vtop coverage model
 
-if [ ! -s "$runs" ]; then
-  echo "run_top_tests: no test of builds '$builds' in $list" >&2
-  exit 1
-fi
-
-start=$(date +%s)
-cut -d' ' -f1-4 "$runs" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
-
+# REPORT
 # A test passes only with its PASSED line. A test listed as known does not fail the run.
-failed=0
-known=0
-while read -r build test seed budget status; do
-  log=$vtop/$build/logs/$test.log
-  if grep -q "^TEST $test $build PASSED" "$log" 2>/dev/null; then
-    result=PASS
-    [ "$status" = known ] && result="PASS (listed as known issue)"
-  else
-    result=FAIL
-    if [ "$status" = known ]; then
-      result="FAIL (known issue)"
-      known=$((known + 1))
-    else
-      failed=$((failed + 1))
-    fi
+report() {
+  local list=$1 vtop=$2 builds=$3 made=$4 times_out=${5:-}
+  local runs failed=0 known=0 count=0 log result wall cpu user system
+  runs=$(awk -v builds=" $builds " \
+    '$1 !~ /^#/ && NF >= 4 && index(builds, " " $1 " ") { print $1, $2, $3, $4, $5 }' "$list")
+  if [ -z "$runs" ]; then
+    echo "run_top_tests: no test of builds '$builds' in $list" >&2
+    return 1
   fi
-  printf '%-6s %-20s seed %-6s %s  %s\n' "$build" "$test" "$seed" "$result" \
-    "$(grep -m1 -E '^TEST |ERROR|%Error' "$log" 2>/dev/null | cut -c1-100)"
-done < "$runs"
-echo "top-level tests: $(wc -l < "$runs") run, $failed failed, $known known failures, $(( $(date +%s) - start )) s"
-[ "$failed" -eq 0 ]
+  [ -n "$times_out" ] && echo "# build test seed cpu_seconds wall_seconds" >"$times_out"
+  while read -r build test seed budget status; do
+    count=$((count + 1))
+    log=$vtop/$build/logs/$test.log
+    if grep -q "^TEST $test $build PASSED" "$log" 2>/dev/null; then
+      result=PASS
+      [ "$status" = known ] && result="PASS (listed as known issue)"
+    else
+      result=FAIL
+      if [ "$status" = known ]; then
+        result="FAIL (known issue)"
+        known=$((known + 1))
+      else
+        failed=$((failed + 1))
+      fi
+    fi
+    cpu=-
+    if read -r wall user system <"$vtop/$build/logs/$test.time" 2>/dev/null; then
+      cpu=$(awk -v user="$user" -v system="$system" 'BEGIN { printf "%.1f", user + system }')
+      [ -n "$times_out" ] && echo "$build $test $seed $cpu $wall" >>"$times_out"
+    fi
+    printf '%-6s %-28s seed %-6s %6s s  %s  %s\n' "$build" "$test" "$seed" "$cpu" "$result" \
+      "$(grep -m1 -E '^TEST |ERROR|%Error' "$log" 2>/dev/null | cut -c1-100)"
+  done <<<"$runs"
+  echo "top-level tests: $count run, $failed failed, $known known failures"
+  if [ "$made" != "$count" ]; then
+    echo "run_top_tests: the lists hold $count runs, but $made were made" >&2
+    return 1
+  fi
+  [ "$failed" -eq 0 ]
+}
+
+command=${1:?usage: run_top_tests.sh order|run|report ...}
+shift
+case $command in
+  order | run | report) "$command" "$@" ;;
+  *)
+    echo "run_top_tests: unknown command $command" >&2
+    exit 1
+    ;;
+esac

@@ -18,10 +18,18 @@ TB = $(CURDIR)/pdl_loc_tb_pkg.sv $(CURDIR)/tb_pdl_loc.sv
 
 # The testbench is built with the default warnings; the units are linted with -Wall under
 # lint. Width warnings are off because the testbench mixes int counters with sized fields.
-VFLAGS = --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
+VFLAGS = --main --exe --timing --assert --timescale 1ns/1ps \
          -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
          --x-initial unique --x-assign unique \
          -CFLAGS -O1 --top-module tb_pdl_loc $(CURDIR)/lint.vlt
+
+# Verilator writes the C++, and a make of the model folder compiles it, joining the caller's
+# job server or running JOBS at a time without one.
+COMPILE = $(MAKE) -C $(1) -f $(2).mk $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
+# The plain models, which the mutant runs build in copies of the tree, are verilated from
+# paths relative to the tree, so that every copy gives the same C++ and hits the compiler cache.
+rel = $(patsubst -I$(ROOT)/%,-I%,$(patsubst $(ROOT)/%,%,$(1)))
 
 # The tests run on models built with line coverage of the RTL (the testbench is left out by
 # the configuration file). The plain models stay for the mutant runs.
@@ -44,21 +52,28 @@ lint:
 
 $(BUILD_DIR)/small/Vtb_pdl_loc: $(RTL) $(TB)
 	mkdir -p $(BUILD_DIR)/small
-	verilator $(VFLAGS) -GLargeBuild=0 --Mdir $(BUILD_DIR)/small $(RTL) $(TB)
+	cd $(ROOT) && verilator $(call rel,$(VFLAGS)) -GLargeBuild=0 --Mdir $(BUILD_DIR)/small \
+	  $(call rel,$(RTL) $(TB))
+	$(call COMPILE,$(BUILD_DIR)/small,Vtb_pdl_loc)
 
 $(BUILD_DIR)/rate-%/Vtb_pdl_dcmp_rate: $(RTL) $(CURDIR)/pdl_loc_tb_pkg.sv $(CURDIR)/tb_pdl_dcmp_rate.sv
 	mkdir -p $(BUILD_DIR)/rate-$*
-	verilator $(subst tb_pdl_loc,tb_pdl_dcmp_rate,$(VFLAGS)) -GLargeBuild=$(if $(filter large,$*),1,0) \
-	  --Mdir $(BUILD_DIR)/rate-$* $(RTL) $(CURDIR)/pdl_loc_tb_pkg.sv $(CURDIR)/tb_pdl_dcmp_rate.sv
+	cd $(ROOT) && verilator $(call rel,$(subst tb_pdl_loc,tb_pdl_dcmp_rate,$(VFLAGS))) \
+	  -GLargeBuild=$(if $(filter large,$*),1,0) --Mdir $(BUILD_DIR)/rate-$* \
+	  $(call rel,$(RTL) $(CURDIR)/pdl_loc_tb_pkg.sv $(CURDIR)/tb_pdl_dcmp_rate.sv)
+	$(call COMPILE,$(BUILD_DIR)/rate-$*,Vtb_pdl_dcmp_rate)
 
 $(BUILD_DIR)/large/Vtb_pdl_loc: $(RTL) $(TB)
 	mkdir -p $(BUILD_DIR)/large
-	verilator $(VFLAGS) -GLargeBuild=1 --Mdir $(BUILD_DIR)/large $(RTL) $(TB)
+	cd $(ROOT) && verilator $(call rel,$(VFLAGS)) -GLargeBuild=1 --Mdir $(BUILD_DIR)/large \
+	  $(call rel,$(RTL) $(TB))
+	$(call COMPILE,$(BUILD_DIR)/large,Vtb_pdl_loc)
 
 $(COV_BUILD)/%/Vtb_pdl_loc: $(RTL) $(TB) $(ROOT)/dv/scripts/coverage.vlt
 	mkdir -p $(COV_BUILD)/$*
 	verilator $(VFLAGS) $(COV_FLAGS) -GLargeBuild=$(if $(filter large,$*),1,0) \
 	  --Mdir $(COV_BUILD)/$* $(RTL) $(TB)
+	$(call COMPILE,$(COV_BUILD)/$*,Vtb_pdl_loc)
 
 $(COV_BUILD)/rate-%/Vtb_pdl_dcmp_rate: $(RTL) $(CURDIR)/pdl_loc_tb_pkg.sv $(CURDIR)/tb_pdl_dcmp_rate.sv \
   $(ROOT)/dv/scripts/coverage.vlt
@@ -66,6 +81,7 @@ $(COV_BUILD)/rate-%/Vtb_pdl_dcmp_rate: $(RTL) $(CURDIR)/pdl_loc_tb_pkg.sv $(CURD
 	verilator $(subst tb_pdl_loc,tb_pdl_dcmp_rate,$(VFLAGS)) $(COV_FLAGS) \
 	  -GLargeBuild=$(if $(filter large,$*),1,0) --Mdir $(COV_BUILD)/rate-$* $(RTL) \
 	  $(CURDIR)/pdl_loc_tb_pkg.sv $(CURDIR)/tb_pdl_dcmp_rate.sv
+	$(call COMPILE,$(COV_BUILD)/rate-$*,Vtb_pdl_dcmp_rate)
 
 cov-build: $(COV_BUILD)/small/Vtb_pdl_loc $(COV_BUILD)/large/Vtb_pdl_loc \
   $(COV_BUILD)/rate-small/Vtb_pdl_dcmp_rate $(COV_BUILD)/rate-large/Vtb_pdl_dcmp_rate

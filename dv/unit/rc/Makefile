@@ -15,10 +15,18 @@ TB_DEPS = $(TB) $(CURDIR)/pdl_rc_tests.svh
 
 # Width warnings are off for the testbench, which mixes int counters with sized fields. The
 # unit itself is linted with -Wall under lint.
-VFLAGS = --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
+VFLAGS = --main --exe --timing --assert --timescale 1ns/1ps \
          -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
          --x-initial unique --x-assign unique \
          -CFLAGS -O1 --top-module tb_pdl_rc -I$(CURDIR)
+
+# Verilator writes the C++, and a make of the model folder compiles it, joining the caller's
+# job server or running JOBS at a time without one.
+COMPILE = $(MAKE) -C $(1) -f $(2).mk $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
+# The plain models, which the mutant runs build in copies of the tree, are verilated from
+# paths relative to the tree, so that every copy gives the same C++ and hits the compiler cache.
+rel = $(patsubst -I$(ROOT)/%,-I%,$(patsubst $(ROOT)/%,%,$(1)))
 
 # The tests run on models built with line coverage of the RTL (the testbench is left out by
 # the configuration file). The plain models stay for the mutant runs.
@@ -43,14 +51,15 @@ cov-build: $(BUILD_DIR)/cov/small/Vtb_pdl_rc $(BUILD_DIR)/cov/large/Vtb_pdl_rc
 
 $(BUILD_DIR)/%/Vtb_pdl_rc: $(RTL) $(TB_DEPS)
 	mkdir -p $(BUILD_DIR)/$*
-	verilator $(VFLAGS) -GLargeBuild=$(if $(filter large,$*),1,0) --Mdir $(BUILD_DIR)/$* \
-	  $(RTL) $(TB) > $(BUILD_DIR)/$*.build.log 2>&1 || { tail -40 $(BUILD_DIR)/$*.build.log; exit 1; }
+	{ cd $(ROOT) && verilator $(call rel,$(VFLAGS)) -GLargeBuild=$(if $(filter large,$*),1,0) \
+	  --Mdir $(BUILD_DIR)/$* $(call rel,$(RTL) $(TB)) && $(call COMPILE,$(BUILD_DIR)/$*,Vtb_pdl_rc); } \
+	  > $(BUILD_DIR)/$*.build.log 2>&1 || { tail -40 $(BUILD_DIR)/$*.build.log; exit 1; }
 
 $(BUILD_DIR)/cov/%/Vtb_pdl_rc: $(RTL) $(TB_DEPS) $(ROOT)/dv/scripts/coverage.vlt
 	mkdir -p $(BUILD_DIR)/cov/$*
-	verilator $(VFLAGS) $(COV_FLAGS) -GLargeBuild=$(if $(filter large,$*),1,0) \
-	  --Mdir $(BUILD_DIR)/cov/$* $(RTL) $(TB) > $(BUILD_DIR)/cov/$*.build.log 2>&1 || \
-	  { tail -40 $(BUILD_DIR)/cov/$*.build.log; exit 1; }
+	{ verilator $(VFLAGS) $(COV_FLAGS) -GLargeBuild=$(if $(filter large,$*),1,0) \
+	  --Mdir $(BUILD_DIR)/cov/$* $(RTL) $(TB) && $(call COMPILE,$(BUILD_DIR)/cov/$*,Vtb_pdl_rc); } \
+	  > $(BUILD_DIR)/cov/$*.build.log 2>&1 || { tail -40 $(BUILD_DIR)/cov/$*.build.log; exit 1; }
 
 # Each line of a list: name, build, seed, clock budget, plusargs
 test: cov-build

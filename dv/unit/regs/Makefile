@@ -17,10 +17,18 @@ TB = $(CURDIR)/tb_pdl_regs.sv $(CURDIR)/pdl_regs_hdr.c
 # The testbench is built with the default warnings, and the unit itself is linted with -Wall
 # and the project waivers under lint. Width warnings are off here because the testbench
 # compares sized RTL values with 32-bit header values.
-VFLAGS = --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
+VFLAGS = --main --exe --timing --assert --timescale 1ns/1ps \
          -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
          --x-initial unique --x-assign unique \
          -CFLAGS -I$(ROOT)/sw -CFLAGS -O1 --top-module tb_pdl_regs
+
+# Verilator writes the C++, and a make of the model folder compiles it, joining the caller's
+# job server or running JOBS at a time without one.
+COMPILE = $(MAKE) -C $(1) -f $(2).mk $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
+# The plain models, which the mutant runs build in copies of the tree, are verilated from
+# paths relative to the tree, so that every copy gives the same C++ and hits the compiler cache.
+rel = $(patsubst -I$(ROOT)/%,-I%,$(patsubst $(ROOT)/%,%,$(1)))
 
 # The tests run on models built with line coverage of the RTL (the testbench is left out by
 # the configuration file). The plain models stay for the mutant runs.
@@ -38,16 +46,21 @@ test: test-small test-large
 
 $(BUILD_DIR)/small/Vtb_pdl_regs: $(RTL) $(TB) $(ROOT)/sw/pdl_regs.h
 	mkdir -p $(BUILD_DIR)/small
-	verilator $(VFLAGS) -GLargeBuild=0 --Mdir $(BUILD_DIR)/small $(RTL) $(TB)
+	cd $(ROOT) && verilator $(VFLAGS) -GLargeBuild=0 --Mdir $(BUILD_DIR)/small \
+	  $(call rel,$(RTL) $(filter %.sv,$(TB))) $(filter-out %.sv,$(TB))
+	$(call COMPILE,$(BUILD_DIR)/small,Vtb_pdl_regs)
 
 $(BUILD_DIR)/large/Vtb_pdl_regs: $(RTL) $(TB) $(ROOT)/sw/pdl_regs.h
 	mkdir -p $(BUILD_DIR)/large
-	verilator $(VFLAGS) -GLargeBuild=1 --Mdir $(BUILD_DIR)/large $(RTL) $(TB)
+	cd $(ROOT) && verilator $(VFLAGS) -GLargeBuild=1 --Mdir $(BUILD_DIR)/large \
+	  $(call rel,$(RTL) $(filter %.sv,$(TB))) $(filter-out %.sv,$(TB))
+	$(call COMPILE,$(BUILD_DIR)/large,Vtb_pdl_regs)
 
 $(BUILD_DIR)/cov/%/Vtb_pdl_regs: $(RTL) $(TB) $(ROOT)/sw/pdl_regs.h $(ROOT)/dv/scripts/coverage.vlt
 	mkdir -p $(BUILD_DIR)/cov/$*
 	verilator $(VFLAGS) $(COV_FLAGS) -GLargeBuild=$(if $(filter large,$*),1,0) \
 	  --Mdir $(BUILD_DIR)/cov/$* $(RTL) $(TB)
+	$(call COMPILE,$(BUILD_DIR)/cov/$*,Vtb_pdl_regs)
 
 test-small test-large: test-%: $(BUILD_DIR)/cov/%/Vtb_pdl_regs
 	mkdir -p $(COV_DATA)/regs

@@ -8,34 +8,14 @@ root=$PWD
 work=${MUTANT_WORK:-$root/build/mutants}
 jobs=${JOBS:-2}
 run_limit=${MUTANT_TIMEOUT:-3600} # wall-clock seconds per test run; running out is no kill
-units=("$@")
-[ ${#units[@]} -gt 0 ] || mapfile -t units < <(grep -v '^#' mutants/ci_units)
 
-start=$(date +%s)
-rm -rf "$work"
-mkdir -p "$work"
-
-# ROW SELECTION
-selected=$work/rows.tsv
-tail -n +2 mutants/table.tsv | while IFS=$'\t' read -r id unit kind file old new test occurrence; do
-  for u in "${units[@]}"; do
-    [ "$u" = "$unit" ] && printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' \
-      "$id" "$unit" "$kind" "$file" "$old" "$new" "$test" "$occurrence"
-  done
-done >"$selected"
-if [ ! -s "$selected" ]; then
-  echo "no rows for units: ${units[*]}" >&2
-  exit 1
+# The copies compile through ccache when it is installed. The base folder is the tree, which
+# holds every copy, so that the copies share cache entries.
+if [ -z "${OBJCACHE+set}" ] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
 fi
-
-# Top-level test content is made once, outside the copies
-for build in small large; do
-  if cut -f7 "$selected" | grep -q "^top $build " &&
-    ! make -s -f dv/tb.mk "$root/build/vtop/content/$build/mandelbrot_10.yuv" >/dev/null; then
-    echo "cannot make the $build test content" >&2
-    exit 1
-  fi
-done
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 
 # BENCHES
 bench_build() {
@@ -126,12 +106,11 @@ apply_fault() {
 
 # UNMUTATED TREE
 # Every test of the selection must pass on the unmutated tree, or its kills
-# mean nothing. One copy is shared. Its models are built first, and its tests
-# run last, each making sure of its model under the lock of that build.
+# mean nothing. One copy is shared, and its models are built before the rows
+# that use the same bench, so that the rows find the compiler cache filled.
 base_build() {
   local bench=$1 build=$2 copy=$work/base
-  if flock "$work/base.$bench.$build.lock" bash -c 'bench_build "$@"' _ "$copy" "$bench" "$build" \
-    >"$copy/build-$bench-$build.log" 2>&1; then
+  if bench_build "$copy" "$bench" "$build" >"$copy/build-$bench-$build.log" 2>&1; then
     echo "BASE $bench $build built"
   else
     echo "BASE $bench $build NOBUILD (see $copy/build-$bench-$build.log)"
@@ -140,8 +119,7 @@ base_build() {
 
 base_test() {
   local bench=$1 build=$2 name=$3 seed=$4 args=$5 copy=$work/base verdict
-  if ! flock "$work/base.$bench.$build.lock" bash -c 'bench_build "$@"' _ "$copy" "$bench" "$build" \
-    >>"$copy/build-$bench-$build.log" 2>&1; then
+  if ! bench_build "$copy" "$bench" "$build" >>"$copy/build-$bench-$build.log" 2>&1; then
     echo "BASE $bench $build $name $seed NOBUILD"
     return 0
   fi
@@ -178,37 +156,109 @@ row_one() {
     *) echo "$id NOVERDICT ($unit: $test, see $copy/run.log)" ;;
   esac
 }
-export -f bench_build bench_run copy_tree apply_fault base_build base_test row_one
-export root work run_limit
+# JOBS
+# make runs each job by calling this script again with --job, and the job writes its verdict
+# to a file of its own under results/.
+if [ "${1:-}" = --job ]; then
+  job=$2 name=$3
+  case $job in
+    base_build) base_build "$name" "$4" ;;
+    base_test) IFS=$'\t' read -r bench build test seed args < <(sed -n "${name}p" "$work/tests") &&
+      base_test "$bench" "$build" "$test" "$seed" "$args" ;;
+    row) IFS=$'\t' read -r id unit kind file old new test occurrence < <(
+      awk -F'\t' -v id="$name" '$1 == id' "$work/rows.tsv") &&
+      row_one "$id" "$unit" "$kind" "$file" "$old" "$new" "$test" "$occurrence" ;;
+  esac >"$work/results/$job.$name${4:+.$4}" 2>&1
+  exit 0
+fi
+
+# ROW SELECTION
+units=("$@")
+[ ${#units[@]} -gt 0 ] || mapfile -t units < <(grep -v '^#' mutants/ci_units)
+start=$(date +%s)
+rm -rf "$work"
+mkdir -p "$work/results"
+selected=$work/rows.tsv
+tests=$work/tests
+tail -n +2 mutants/table.tsv | while IFS=$'\t' read -r id unit kind file old new test occurrence; do
+  for u in "${units[@]}"; do
+    [ "$u" = "$unit" ] && printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' \
+      "$id" "$unit" "$kind" "$file" "$old" "$new" "$test" "$occurrence"
+  done
+done >"$selected"
+if [ ! -s "$selected" ]; then
+  echo "no rows for units: ${units[*]}" >&2
+  exit 1
+fi
+
+# Top-level test content is made once, outside the copies
+for build in small large; do
+  if cut -f7 "$selected" | grep -q "^top $build " &&
+    ! make -s -f dv/tb.mk "$root/build/vtop/content/$build/mandelbrot_10.yuv" >/dev/null; then
+    echo "cannot make the $build test content" >&2
+    exit 1
+  fi
+done
 
 copy_tree "$work/base"
 
-# Base builds first, so that they overlap the rows, then the top-level rows,
-# which take longest, then the others, and the base tests last. A row whose
-# line is gone from the tree needs no base test.
-tests=$work/tests
+# A makefile of the jobs: the base builds, then the rows, the top-level rows first because
+# they take longest, and the base tests last. Each row and base test waits for the base build
+# of its bench. A row whose line is gone from the tree needs no base test.
 while IFS=$'\t' read -r _ _ _ file old _ test _; do
   grep -qF -- "$old" "$file" && echo "$test"
-done <"$selected" | sort -u >"$tests"
-jobs_file=$work/jobs
+done <"$selected" | sort -u | tr ' ' '\t' | sed 's/\t/ /5g' >"$tests"
+jobs_file=$work/jobs.mk
+script=$root/mutants/run.sh
 {
-  cut -d' ' -f1,2 "$tests" | sort -ru | while read -r bench build; do
-    printf 'base_build\0%s\0%s\0\0\0\0\0\0\0' "$bench" "$build"
+  echo "all:"
+  cut -f1,2 "$tests" | sort -ru | while IFS=$'\t' read -r bench build; do
+    printf 'all: base/%s/%s\nbase/%s/%s:\n\t+@%s --job base_build %s %s\n' \
+      "$bench" "$build" "$bench" "$build" "$script" "$bench" "$build"
   done
   for first in yes no; do
-    while IFS=$'\t' read -r id unit kind file old new test occurrence; do
+    while IFS=$'\t' read -r id _ _ _ _ _ test _; do
       [[ $test == top\ * ]] && top=yes || top=no
       [ "$top" = "$first" ] || continue
-      printf 'row_one\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' \
-        "$id" "$unit" "$kind" "$file" "$old" "$new" "$test" "$occurrence"
+      read -r bench build _ <<<"$test"
+      base=
+      grep -q "^$bench"$'\t'"$build"$'\t' "$tests" && base=base/$bench/$build
+      printf 'all: row/%s\nrow/%s: %s\n\t+@%s --job row %s\n' "$id" "$id" "$base" "$script" "$id"
     done <"$selected"
   done
-  while read -r bench build name seed args; do
-    printf 'base_test\0%s\0%s\0%s\0%s\0%s\0\0\0\0' "$bench" "$build" "$name" "$seed" "$args"
+  line=0
+  while IFS=$'\t' read -r bench build _; do
+    line=$((line + 1))
+    printf 'all: test/%s\ntest/%s: base/%s/%s\n\t+@%s --job base_test %s\n' \
+      "$line" "$line" "$bench" "$build" "$script" "$line"
   done <"$tests"
 } >"$jobs_file"
 
-results=$(xargs -0 -P "$jobs" -n 9 bash -c '"$@"' _ <"$jobs_file" 2>&1)
+# The jobs take slots of the caller's job server, or run JOBS at a time without one
+parallel=(-j "$jobs")
+[[ ${MAKEFLAGS:-} == *jobserver* ]] && parallel=()
+export MUTANT_WORK=$work MUTANT_TIMEOUT=$run_limit
+make -s -k --no-print-directory "${parallel[@]}" -f "$jobs_file" all >"$work/make.log" 2>&1 ||
+  echo "mutants: the job make failed (see $work/make.log)" >&2
+
+# Every job must have left its verdict
+results=$(
+  grep -o '^[a-z]*/[^:]*:' "$jobs_file" | tr -d : | while read -r job; do
+    IFS=/ read -r kind name extra <<<"$job"
+    case $kind in
+      base) file=$work/results/base_build.$name.$extra ;;
+      test) file=$work/results/base_test.$name ;;
+      row) file=$work/results/row.$name ;;
+    esac
+    if [ -s "$file" ]; then
+      cat "$file"
+    elif [ "$kind" = row ]; then
+      echo "$name NORESULT (see $work/make.log)"
+    else
+      echo "BASE $job NORESULT (see $work/make.log)"
+    fi
+  done
+)
 
 # VERDICT
 echo "$results" | grep '^BASE' | sort

@@ -7,13 +7,19 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-# README test command: the checks first, the coverage of the tests, then the mutants and proofs
-ci:
-	$(MAKE) lint elab test
-	$(MAKE) coverage
-	$(MAKE) mutants formal
+# The Verilator models compile through ccache when it is installed. Every copy of the tree
+# made by the mutant runs lies under the base folder, so they share cache entries.
+export CCACHE_DIR     ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 
-.PHONY: all ci lint elab test coverage model formal mutants synth pnr clean
+# README test command. One make runs every stage under one job server, so the mutants and
+# the proofs run beside the tests, and the coverage report waits for the data of every test.
+ci: ci-coverage mutants formal lint elab
+
+ci-coverage: test
+	$(MAKE) -f dv/cov.mk coverage
+
+.PHONY: all ci ci-coverage content lint elab test coverage model formal mutants synth pnr clean
 
 all: lint elab test
 
@@ -32,7 +38,11 @@ elab-%:
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -f rtl/pdl_rfc_$*.f --top pdl_rfc_$*; script syn/elab.ys"
 
 # TESTS
-test:
+# The test content is made once here, because the tests and the mutants both read it.
+content:
+	$(MAKE) -f dv/tb.mk top-content
+
+test: content
 	$(MAKE) -C dv test JOBS=$(JOBS)
 
 # COVERAGE OF THE LAST TEST RUN
@@ -40,12 +50,13 @@ coverage:
 	$(MAKE) -f dv/cov.mk coverage
 
 # MUTANTS (the units listed in mutants/ci_units)
-mutants:
-	JOBS=$(JOBS) mutants/run.sh
+mutants: content
+	+JOBS=$(JOBS) mutants/run.sh
 
 # FORMAL PROOFS AT SMALL SIZES
+# A sub-make given -j leaves the caller's job server, so -j is passed only without one.
 formal:
-	$(MAKE) -C formal -j $(JOBS) all
+	$(MAKE) -C formal $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) all
 
 # PROTOCOL MODELS (outside CI)
 model:

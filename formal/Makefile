@@ -8,8 +8,8 @@ PWR_TASKS = prove cover
 
 .PHONY: all open pwr rc rc-open bsch bsch-open rc-sim bsch-sim clean
 
-# The proofs that decide in a few minutes. The others are in open.
-all: pwr rc bsch
+# The proofs that decide in a few minutes, the longest first. The others are in open.
+all: pwr bsch rc
 
 open: rc-open bsch-open
 
@@ -24,7 +24,7 @@ RC_RTL = $(addprefix $(ROOT)/rtl/,pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_ram
          pdl_rc_arb.sv pdl_rc_bank.sv pdl_rc_ingress.sv pdl_rc_scan.sv pdl_rc.sv)
 RC_TB  = rc/pdl_rc_formal.sv rc/tb_pdl_rc_formal.sv
 
-RC_TASKS = prove_limit prove_order bmc cover
+RC_TASKS = bmc prove_order cover prove_limit
 
 rc: $(addprefix rc-,$(RC_TASKS)) rc-sim
 
@@ -60,7 +60,7 @@ BSCH_RTL = $(addprefix $(ROOT)/rtl/,pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_b
            pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv)
 BSCH_TB  = bsch/pdl_bsch_formal.sv bsch/tb_pdl_bsch_formal.sv
 
-BSCH_TASKS = safe_pool safe_wr safe_rd bound_wr cover
+BSCH_TASKS = safe_pool bound_wr safe_wr safe_rd cover
 BSCH_OPEN  = bound_rd
 
 bsch: $(addprefix bsch-,$(BSCH_TASKS)) bsch-sim

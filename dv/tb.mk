@@ -101,7 +101,7 @@ top-test: $(TOP_RUN_TARGETS)
 
 # Writes the CPU times of the last top-test, which order the runs of the next one
 top-times: $(VTOP)/run_times.tsv
-	{ echo "# CPU seconds of each top-level run, written by make -f dv/tb.mk top-times"; \
+	{ echo "# build test seed cpu_seconds wall_seconds, written by make -f dv/tb.mk top-times"; \
 		grep -v '^#' $< | sort; } > $(RUN_TIMES)
 
 # One test: make -f dv/tb.mk top-run BUILD=small TEST=wr_errors SEED=1 BUDGET=100000

@@ -6,7 +6,8 @@ set -uo pipefail
 
 # RUN ORDER
 # Prints build/test/seed/budget for every run of the lists on the chosen builds, the longest
-# first by the CPU seconds of the times file. A run the file does not know goes first.
+# first by the CPU seconds of the times file. The runs the file does not know go first, the
+# largest clock budget first.
 order() {
   local builds=$1 times=$2
   shift 2
@@ -18,7 +19,7 @@ order() {
     $1 ~ /^#/ || NF < 4 || index(builds, " " $1 " ") == 0 { next }
     {
       key = $1 " " $2
-      print ((key in seconds) ? seconds[key] : 1e9), $1 "/" $2 "/" $3 "/" $4
+      print ((key in seconds) ? seconds[key] : 1e9 + $4), $1 "/" $2 "/" $3 "/" $4
     }' "$@" | sort -k1,1gr -s | cut -d' ' -f2
 }
 
@@ -48,7 +49,7 @@ run() {
 # A test passes only with its PASSED line. A test listed as known does not fail the run.
 report() {
   local list=$1 vtop=$2 builds=$3 made=$4 times_out=${5:-}
-  local runs failed=0 known=0 count=0 log result wall cpu user system
+  local runs failed=0 known=0 count=0 log result wall cpu user kernel
   runs=$(awk -v builds=" $builds " \
     '$1 !~ /^#/ && NF >= 4 && index(builds, " " $1 " ") { print $1, $2, $3, $4, $5 }' "$list")
   if [ -z "$runs" ]; then
@@ -72,8 +73,8 @@ report() {
       fi
     fi
     cpu=-
-    if read -r wall user system <"$vtop/$build/logs/$test.time" 2>/dev/null; then
-      cpu=$(awk -v user="$user" -v system="$system" 'BEGIN { printf "%.1f", user + system }')
+    if read -r wall user kernel <"$vtop/$build/logs/$test.time" 2>/dev/null; then
+      cpu=$(awk -v user="$user" -v kernel="$kernel" 'BEGIN { printf "%.1f", user + kernel }')
       [ -n "$times_out" ] && echo "$build $test $seed $cpu $wall" >>"$times_out"
     fi
     printf '%-6s %-28s seed %-6s %6s s  %s  %s\n' "$build" "$test" "$seed" "$cpu" "$result" \

@@ -24,8 +24,7 @@ TB_SOURCES := $(addprefix $(ROOT)/,$(TB_FILES))
 
 TB_DEPS := $(wildcard $(ROOT)/dv/env/*.sv $(ROOT)/dv/env/*.svh $(ROOT)/dv/tests/*.sv $(ROOT)/dv/tests/*.svh $(ROOT)/dv/tb/*.sv)
 
-# Verilator only writes the C++ here, and the model is compiled by a make of its own folder
-# below, so that every compile takes a slot of the caller's job server.
+# Verilator writes the C++ only, and MODEL_MAKE below compiles it
 VFLAGS := --main --exe --timing --top-module pdl_tb --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique --assert \
 	-Wno-fatal -Wno-lint -Wno-style

@@ -46,10 +46,10 @@ yosys -q -l "$work/cells.log" -p "
 # Small C++ functions without optimization keep the compiler within a few GB
 # and its time within the hour. The model is built again only when it is
 # older than the netlist, since make does not see the netlist.
-no_opt="-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0"
 gate_model=(make -C "$root" -f dv/tb.mk VTOP="$work" JOBS="${JOBS:-2}"
   RTL_FILES="rtl/pdl_pkg.sv $netlist $work/asap7_cells.v syn/macros/*.sv"
-  EXTRA_VFLAGS="--output-split 20000 --output-split-cfuncs 2000 $no_opt")
+  EXTRA_VFLAGS="--output-split 20000 --output-split-cfuncs 2000"
+  MODEL_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
 if [ ! "$work/layout/Vpdl_tb" -nt "$netlist" ]; then
   rm -f "$work/layout/Vpdl_tb"
   /usr/bin/time -f "%e s, %M KB" -o "$work/build_time.txt" \

@@ -152,6 +152,17 @@ depends on registered state only, so the low-priority grants do not wait for
 the normal read grants. Read data comes back two clocks after the access and is
 carried to its lane through two multiplexer stages.
 
+The pool's pick does not wait for the urgency mask of the read requests either.
+While an urgent write of a powered bank waits, the pick is the urgent choice.
+When none waits, no powered bank has urgent writes and the masked requests
+equal the unmasked ones. Each normal lane arbiter therefore also grants the
+unmasked requests on trial, against the same round-robin state, and the pool
+takes the banks that read from these trial grants. An assertion checks that
+the trial grants equal the real ones whenever no powered bank has urgent
+writes. The arbiters find the lowest request after the last winner with a
+log-depth prefix OR, for the masked and the plain request vector side by
+side, because a linear chain over 28 or 32 banks does not fit the clock.
+
 ``ctx_wr_pending_o`` tells the packer when a context has no write left to
 issue, which is when its commit may be reported. A write counts until the
 clock it is on its bank port.

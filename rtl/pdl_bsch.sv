@@ -237,26 +237,36 @@ module pdl_bsch
 
   // READ ISSUE AT NORMAL PRIORITY, ONE BANK PER RETURN LANE
   // A bank with urgent writes asks for its lane only at low priority, so that
-  // it still reads when its write loses the pool's choice.
+  // it still reads when its write loses the pool's choice. Each lane arbiter
+  // also grants the requests without that mask on trial, for the pool.
+  logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_want;
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_req;
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_grant;
+  logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_trial_grant;
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_low_req;
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_low_grant;
+  logic [Cfg.NumBanks-1:0][  NumRdLanes-1:0] bank_lane_taken;
+  logic [Cfg.NumBanks-1:0][  NumRdLanes-1:0] bank_lane_trial;
+  logic [Cfg.NumBanks-1:0][  NumRdLanes-1:0] bank_lane_low;
   logic [Cfg.NumBanks-1:0]                   bank_urgent;
   logic [Cfg.NumBanks-1:0]                   bank_urgent_grant;
   logic [Cfg.NumBanks-1:0]                   bank_rd_taken;
+  logic [Cfg.NumBanks-1:0]                   bank_trial_taken;
 
   always_comb begin
     for (int l = 0; l < NumRdLanes; l++) begin
       for (int b = 0; b < Cfg.NumBanks; b++) begin
-        lane_req[l][b] = bank_rd_want[b] && (bank_rd_lane[b] == LaneW'(l)) && !bank_urgent[b];
+        lane_want[l][b] = bank_rd_want[b] && (bank_rd_lane[b] == LaneW'(l));
+        lane_req[l][b]  = lane_want[l][b] && !bank_urgent[b];
       end
     end
     for (int b = 0; b < Cfg.NumBanks; b++) begin
-      bank_rd_taken[b] = 1'b0;
       for (int l = 0; l < NumRdLanes; l++) begin
-        bank_rd_taken[b] = bank_rd_taken[b] || lane_grant[l][b];
+        bank_lane_taken[b][l] = lane_grant[l][b];
+        bank_lane_trial[b][l] = lane_trial_grant[l][b];
       end
+      bank_rd_taken[b]    = |bank_lane_taken[b];
+      bank_trial_taken[b] = |bank_lane_trial[b];
     end
   end
 
@@ -264,10 +274,12 @@ module pdl_bsch
     pdl_bsch_arb #(
         .Num(Cfg.NumBanks)
     ) u_arb (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (lane_req[l]),
-        .grant_o(lane_grant[l])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (lane_req[l]),
+        .grant_o      (lane_grant[l]),
+        .trial_req_i  (lane_want[l]),
+        .trial_grant_o(lane_trial_grant[l])
     );
   end
 
@@ -296,7 +308,7 @@ module pdl_bsch
       .full_o             (pool_full),
       .commit_pending_i   (commit_pending_i),
       .bank_on_i          (bank_on_i),
-      .rd_taken_i         (bank_rd_taken),
+      .rd_taken_i         (bank_trial_taken),
       .bank_urgent_o      (bank_urgent),
       .bank_urgent_grant_o(bank_urgent_grant),
       .bank_held_o        (bank_pool_held),
@@ -325,23 +337,28 @@ module pdl_bsch
       end
     end
     for (int b = 0; b < Cfg.NumBanks; b++) begin
-      bank_rd_grant[b] = bank_rd_taken[b];
       for (int l = 0; l < NumRdLanes; l++) begin
-        bank_rd_grant[b] = bank_rd_grant[b] || lane_low_grant[l][b];
+        bank_lane_low[b][l] = lane_low_grant[l][b];
       end
+      bank_rd_grant[b] = bank_rd_taken[b] || (|bank_lane_low[b]);
     end
   end
 
+  // The low-priority arbiters need no trial grant
+  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar l = 0; l < NumRdLanes; l++) begin : g_lane_low_arb
     pdl_bsch_arb #(
         .Num(Cfg.NumBanks)
     ) u_arb (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (lane_low_req[l]),
-        .grant_o(lane_low_grant[l])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (lane_low_req[l]),
+        .grant_o      (lane_low_grant[l]),
+        .trial_req_i  ('0),
+        .trial_grant_o()
     );
   end
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // BANK PORTS
   always_comb begin
@@ -531,6 +548,9 @@ module pdl_bsch
   assert property (@(posedge clk_i) disable iff (!rst_ni) &stage_age_ok);
   a_one_write_per_clock :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(acc_en & acc_we));
+  a_trial_grant_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((bank_urgent & bank_on_i) == '0) |-> (lane_trial_grant == lane_grant));
   a_one_access_per_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_rd_grant & bank_wr_grant) == '0);
   a_one_bank_per_lane :

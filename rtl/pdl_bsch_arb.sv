@@ -5,34 +5,60 @@ module pdl_bsch_arb #(
     input  logic           clk_i,
     input  logic           rst_ni,
     input  logic [Num-1:0] req_i,
-    output logic [Num-1:0] grant_o
+    output logic [Num-1:0] grant_o,
+
+    // Grant a second request vector would get this clock, state unchanged
+    input  logic [Num-1:0] trial_req_i,
+    output logic [Num-1:0] trial_grant_o
 );
 
   logic [Num-1:0] mask_q;  // requesters after the last winner
-  logic [Num-1:0] masked;
-  logic [Num-1:0] pick;
   logic [Num-1:0] mask_next;
 
-  assign masked = req_i & mask_q;
-  assign pick   = (|masked) ? masked : req_i;
+  // Set below each bit, as a log-depth prefix OR. A linear chain over all
+  // banks sits on the critical path of the scheduler, so it must stay a tree.
+  function automatic logic [Num-1:0] below(input logic [Num-1:0] set);
+    logic [Num-1:0] prefix;
+    prefix = set;
+    for (int shift = 1; shift < Num; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return prefix << 1;
+  endfunction
 
-  // LOWEST REQUEST WINS
+  // LOWEST REQUEST AFTER THE LAST WINNER
+  // The masked and the plain vectors are resolved side by side and chosen at
+  // the end.
+  logic [Num-1:0] masked;
+  logic [Num-1:0] masked_below;
+  logic [Num-1:0] plain_below;
+
   always_comb begin
-    logic found;
-    found = 1'b0;
-    for (int i = 0; i < Num; i++) begin
-      grant_o[i] = pick[i] && !found;
-      found      = found || pick[i];
+    masked       = req_i & mask_q;
+    masked_below = below(masked);
+    plain_below  = below(req_i);
+    if (|masked) begin
+      grant_o   = masked & ~masked_below;
+      mask_next = masked_below;
+    end else begin
+      grant_o   = req_i & ~plain_below;
+      mask_next = plain_below;
     end
   end
 
-  // NEXT MASK
+  // TRIAL GRANT
+  logic [Num-1:0] trial_masked;
+  logic [Num-1:0] trial_masked_below;
+  logic [Num-1:0] trial_plain_below;
+
   always_comb begin
-    logic seen;
-    seen = 1'b0;
-    for (int i = 0; i < Num; i++) begin
-      mask_next[i] = seen;
-      seen         = seen || grant_o[i];
+    trial_masked       = trial_req_i & mask_q;
+    trial_masked_below = below(trial_masked);
+    trial_plain_below  = below(trial_req_i);
+    if (|trial_masked) begin
+      trial_grant_o = trial_masked & ~trial_masked_below;
+    end else begin
+      trial_grant_o = trial_req_i & ~trial_plain_below;
     end
   end
 
@@ -52,6 +78,9 @@ module pdl_bsch_arb #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & ~req_i) == '0);
   a_grant_when_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|req_i) |-> (|grant_o));
+  a_trial_same_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (trial_req_i == req_i) |-> (trial_grant_o == grant_o));
 `endif
 
 endmodule

@@ -52,14 +52,18 @@ module pdl_bsch_bank
 
   assign rd_lane_req = rd_lane_valid_i & {NumRdLanes{!rd_full}};
 
+  /* verilator lint_off PINCONNECTEMPTY */
   pdl_bsch_arb #(
       .Num(NumRdLanes)
   ) u_rd_in_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (rd_lane_req),
-      .grant_o(rd_lane_grant_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (rd_lane_req),
+      .grant_o      (rd_lane_grant_o),
+      .trial_req_i  ('0),
+      .trial_grant_o()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_comb begin
     rd_push       = |rd_lane_grant_o;

@@ -25,7 +25,7 @@ module pdl_bsch_pool
 
     input logic [Cfg.NumCtx-1:0] commit_pending_i,
     input logic [Cfg.NumBanks-1:0] bank_on_i,
-    input logic [Cfg.NumBanks-1:0] rd_taken_i,  // bank reads this clock at normal priority
+    input logic [Cfg.NumBanks-1:0] rd_taken_i,  // normal reads granted without the urgency mask
 
     output logic [Cfg.NumBanks-1:0] bank_urgent_o,
     output logic [Cfg.NumBanks-1:0] bank_urgent_grant_o,  // urgent write issued this clock
@@ -78,13 +78,21 @@ module pdl_bsch_pool
     end
   endfunction
 
-  function automatic logic [NumBanks-1:0] per_bank(input logic [PoolDepth-1:0] set,
-                                                   input logic [PoolDepth-1:0][BankIdxW-1:0] banks);
-    per_bank = '0;
-    for (int e = 0; e < PoolDepth; e++) begin
-      if (set[e]) begin
-        per_bank[banks[e]] = 1'b1;
+  logic [NumBanks-1:0][PoolDepth-1:0] bank_match;  // entry e is for bank b
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int e = 0; e < PoolDepth; e++) begin
+        bank_match[b][e] = (32'(bank_q[e]) == b);
       end
+    end
+  end
+
+  // Banks with an entry in the set, each a balanced OR over the entries.
+  function automatic logic [NumBanks-1:0] per_bank(input logic [PoolDepth-1:0] set,
+                                                   input logic [NumBanks-1:0][PoolDepth-1:0] match);
+    for (int b = 0; b < NumBanks; b++) begin
+      per_bank[b] = |(set & match[b]);
     end
   endfunction
 
@@ -105,55 +113,73 @@ module pdl_bsch_pool
       urgent[e]         = valid_q[e] && (old[e] || pool_drain_q || bank_drain_q[bank_q[e]]
           || commit_pending_i[CtxIdxW'(ctx_q[e])]);
     end
-    bank_urgent_o = per_bank(urgent, bank_q);
+    bank_urgent_o = per_bank(urgent, bank_match);
     for (int b = 0; b < NumBanks; b++) begin
       bank_held_o[b] = (bank_count_q[b] != '0);
     end
   end
 
   // ISSUE CHOICE
-  // Urgent writes of banks that are on go first. Other writes go to banks that
-  // take no read this clock. The oldest entry of the chosen set wins.
-  logic [PoolDepth-1:0] eligible;
-  logic [PoolDepth-1:0] candidates;
+  // Urgent writes of banks that are on go first, the oldest of them whatever
+  // the reads do. Its bank comes from registered state and the commit flags
+  // alone, which keeps the low-priority read lanes off the read arbiters.
+  // Without one, no bank that is on has urgent writes, so the reads taken are
+  // the trial grants on unmasked requests (rd_taken_i) and urgency stays off
+  // the path from the read arbiters to the pick. The oldest write to a bank
+  // that is on and takes no read then goes.
+  logic [PoolDepth-1:0] urgent_on;
+  logic [PoolDepth-1:0] urgent_pick;
+  logic                 urgent_waits;
+  logic [PoolDepth-1:0] normal;
+  logic [PoolDepth-1:0] normal_pick;
   logic [PoolDepth-1:0] pick;
   logic [     IdxW-1:0] pick_idx;
 
   always_comb begin
-    for (int e = 0; e < PoolDepth; e++) begin
-      eligible[e] = valid_q[e] && entry_on[e] && (urgent[e] || !entry_rd_taken[e]);
-    end
-    candidates = (|(eligible & urgent)) ? (eligible & urgent) : eligible;
-    pick = oldest(candidates, ahead_q);
+    urgent_on           = urgent & entry_on;
+    urgent_waits        = |urgent_on;
+    urgent_pick         = oldest(urgent_on, ahead_q);
+    bank_urgent_grant_o = per_bank(urgent_pick, bank_match);
+    normal              = valid_q & entry_on & ~entry_rd_taken;
+    normal_pick         = oldest(normal, ahead_q);
+    pick                = urgent_waits ? urgent_pick : normal_pick;
+    issue_o             = urgent_waits || (|normal);
   end
 
+  // PICKED ENTRY
+  // Fields are gathered bit by bit as AND-OR trees over the one-hot pick.
+  logic [ BankIdxW-1:0][PoolDepth-1:0] bank_bits;
+  logic [WordAddrW-1:0][PoolDepth-1:0] addr_bits;
+  logic [     CtxW-1:0][PoolDepth-1:0] ctx_bits;
+  logic [     IdxW-1:0][PoolDepth-1:0] idx_bits;
+
   always_comb begin
-    issue_o      = |candidates;
-    pick_idx     = '0;
-    issue_bank_o = '0;
-    issue_addr_o = '0;
-    issue_ctx_o  = '0;
     for (int e = 0; e < PoolDepth; e++) begin
-      if (pick[e]) begin
-        pick_idx     = pick_idx | IdxW'(e);
-        issue_bank_o = issue_bank_o | bank_q[e];
-        issue_addr_o = issue_addr_o | addr_q[e];
-        issue_ctx_o  = issue_ctx_o | ctx_q[e];
+      for (int k = 0; k < BankIdxW; k++) begin
+        bank_bits[k][e] = bank_q[e][k];
+      end
+      for (int k = 0; k < WordAddrW; k++) begin
+        addr_bits[k][e] = addr_q[e][k];
+      end
+      for (int k = 0; k < CtxW; k++) begin
+        ctx_bits[k][e] = ctx_q[e][k];
+      end
+      for (int k = 0; k < IdxW; k++) begin
+        idx_bits[k][e] = e[k];
       end
     end
-  end
-
-  // URGENT CHOICE
-  // When an urgent write of a powered bank waits, the pick above is the oldest
-  // of these whatever the reads do. Giving its bank from registered state alone
-  // keeps the low-priority read lanes off the path through the read arbiters.
-  logic [PoolDepth-1:0] urgent_on;
-  logic [PoolDepth-1:0] urgent_pick;
-
-  always_comb begin
-    urgent_on = urgent & entry_on;
-    urgent_pick = oldest(urgent_on, ahead_q);
-    bank_urgent_grant_o = per_bank(urgent_pick, bank_q);
+    for (int k = 0; k < BankIdxW; k++) begin
+      issue_bank_o[k] = |(pick & bank_bits[k]);
+    end
+    for (int k = 0; k < WordAddrW; k++) begin
+      issue_addr_o[k] = |(pick & addr_bits[k]);
+    end
+    for (int k = 0; k < CtxW; k++) begin
+      issue_ctx_o[k] = |(pick & ctx_bits[k]);
+    end
+    for (int k = 0; k < IdxW; k++) begin
+      pick_idx[k] = |(pick & idx_bits[k]);
+    end
   end
 
   // ENTRY UPDATE
@@ -280,11 +306,9 @@ module pdl_bsch_pool
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pick & ~valid_q) == '0);
   a_issue_bank_on :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> bank_on_i[issue_bank_o]);
-  a_urgent_first :
+  a_pick_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (|(eligible & urgent)) |-> ((pick & ~urgent) == '0));
-  a_urgent_grant_is_pick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (|urgent_on) |-> (urgent_pick == pick));
+      issue_o |-> ((ahead_q[pick_idx] & (urgent_waits ? urgent_on : normal)) == '0));
   a_urgent_issues :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|(urgent & entry_on)) |-> issue_o);
 `endif

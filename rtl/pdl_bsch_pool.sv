@@ -120,13 +120,12 @@ module pdl_bsch_pool
   end
 
   // ISSUE CHOICE
-  // Urgent writes of banks that are on go first, the oldest of them whatever
-  // the reads do. Its bank comes from registered state and the commit flags
-  // alone, which keeps the low-priority read lanes off the read arbiters.
-  // Without one, no bank that is on has urgent writes, so the reads taken are
-  // the trial grants on unmasked requests (rd_taken_i) and urgency stays off
-  // the path from the read arbiters to the pick. The oldest write to a bank
-  // that is on and takes no read then goes.
+  // While an urgent write of a powered bank waits, the oldest of these goes
+  // whatever the reads do, and its bank depends on registered state and the
+  // commit flags only. Otherwise no powered bank has urgent writes, so the
+  // normal reads are exactly the trial grants on unmasked requests
+  // (rd_taken_i), and the oldest write to a powered bank that takes no read
+  // goes. Neither choice waits for the urgency mask of the read requests.
   logic [PoolDepth-1:0] urgent_on;
   logic [PoolDepth-1:0] urgent_pick;
   logic                 urgent_waits;

@@ -95,6 +95,12 @@ combines two geometries. A slot grows its chain only below the bound, so a
 bank is never taken ahead for a picture that cannot use it, and an assertion
 checks that no take ever needs a bank past the bound.
 
+The wake threshold has three register stages of its own: the product of
+WAKE_LATENCY and FILL_RATE, the threshold in pages, and then the prefetch page
+and the configuration error. The threshold resets to zero, so no false
+configuration error is raised while the stages fill after reset. The
+interface specification gives the resulting delays as seen over APB.
+
 Bank scheduler
 --------------
 
@@ -151,6 +157,17 @@ the same whenever a bank with urgent writes could lose, and the urgent choice
 depends on registered state only, so the low-priority grants do not wait for
 the normal read grants. Read data comes back two clocks after the access and is
 carried to its lane through two multiplexer stages.
+
+The pool's pick does not wait for the urgency mask of the read requests either.
+While an urgent write of a powered bank waits, the pick is the urgent choice.
+When none waits, no powered bank has urgent writes and the masked requests
+equal the unmasked ones. Each normal lane arbiter therefore also grants the
+unmasked requests on trial, against the same round-robin state, and the pool
+takes the banks that read from these trial grants. An assertion checks that
+the trial grants equal the real ones whenever no powered bank has urgent
+writes. The arbiters find the lowest request after the last winner with a
+log-depth prefix OR, for the masked and the plain request vector side by
+side, because a linear chain over 28 or 32 banks does not fit the clock.
 
 ``ctx_wr_pending_o`` tells the packer when a context has no write left to
 issue, which is when its commit may be reported. A write counts until the

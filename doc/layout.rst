@@ -19,8 +19,11 @@ their own (``pdl_cmp``, ``pdl_pwr`` and ``pdl_loc_lane``).
   builds (see the synthesis notes);
 - ``dv/gate/run.sh`` runs the gate-level checks on that netlist.
 
-Each step fails when its own check fails. The report reader fails as well on
-a missing report, a missing figure or a line it cannot parse.
+Each step fails when its own check fails. ``make pnr`` still runs the
+reduced-build steps after a failed unit and fails at the end. The gate-level
+checks run only after the reduced build has just passed synthesis, so a
+netlist from an earlier run is never checked. The report reader fails as well
+on a missing report, a missing figure or a line it cannot parse.
 
 Units
 -----
@@ -177,10 +180,6 @@ tree, so each bit of the wide input buses needs its own chain of hold buffers.
 Inside the block the same inputs are launched by flops on the same clock tree.
 No flow setting has been changed for this yet, so the lane has no routed
 figures.
-
-Every figure of the reduced build below was measured on the RTL as it stood
-before the latest changes to ``pdl_cmp``, ``pdl_pack``, ``pdl_bsch``,
-``pdl_pwr`` and ``pdl_rfc``, and must be measured again.
 
 Reduced build
 -------------

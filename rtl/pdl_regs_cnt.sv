@@ -40,60 +40,51 @@ module pdl_regs_cnt
   // Every event is counted one clock after it happens, which takes the
   // accepted-request sum off the read port's ready path. The clear also
   // empties this stage, so events in the clock of a clear are still dropped.
-  logic                                 wr_beat_q;
-  logic [ PortCountW-1:0]               rd_reqs_q;
-  logic [ LaneCountW-1:0]               hits_q;
-  logic [ LaneCountW-1:0]               misses_q;
-  logic [ LaneCountW-1:0]               table_reads_q;
-  logic [ LaneCountW-1:0]               data_reads_q;
-  logic [ BankCountW-1:0]               word_writes_q;
-  logic                                 late_wake_q;
-  logic [ PortCountW-1:0]               held_q;
+  typedef struct packed {
+    logic                  wr_beat;
+    logic [PortCountW-1:0] rd_reqs;
+    logic [LaneCountW-1:0] hits;
+    logic [LaneCountW-1:0] misses;
+    logic [LaneCountW-1:0] table_reads;
+    logic [LaneCountW-1:0] data_reads;
+    logic [BankCountW-1:0] word_writes;
+    logic                  late_wake;
+    logic [PortCountW-1:0] held;
+  } events_t;
+
+  events_t events;
+  events_t events_q;
+
+  assign events = '{
+          wr_beat: wr_beat_i,
+          rd_reqs: rd_reqs_i,
+          hits: hits_i,
+          misses: misses_i,
+          table_reads: table_reads_i,
+          data_reads: data_reads_i,
+          word_writes: word_writes_i,
+          late_wake: late_wake_i,
+          held: held_i
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_beat_q     <= 1'b0;
-      rd_reqs_q     <= '0;
-      hits_q        <= '0;
-      misses_q      <= '0;
-      table_reads_q <= '0;
-      data_reads_q  <= '0;
-      word_writes_q <= '0;
-      late_wake_q   <= 1'b0;
-      held_q        <= '0;
-    end else if (clear_i) begin
-      wr_beat_q     <= 1'b0;
-      rd_reqs_q     <= '0;
-      hits_q        <= '0;
-      misses_q      <= '0;
-      table_reads_q <= '0;
-      data_reads_q  <= '0;
-      word_writes_q <= '0;
-      late_wake_q   <= 1'b0;
-      held_q        <= '0;
+      events_q <= '0;
     end else begin
-      wr_beat_q     <= wr_beat_i;
-      rd_reqs_q     <= rd_reqs_i;
-      hits_q        <= hits_i;
-      misses_q      <= misses_i;
-      table_reads_q <= table_reads_i;
-      data_reads_q  <= data_reads_i;
-      word_writes_q <= word_writes_i;
-      late_wake_q   <= late_wake_i;
-      held_q        <= held_i;
+      events_q <= clear_i ? '0 : events;
     end
   end
 
   // INCREMENTS IN REGISTER ORDER
-  assign increment[0] = ApbDataW'(wr_beat_q);
-  assign increment[1] = ApbDataW'(rd_reqs_q);
-  assign increment[2] = ApbDataW'(hits_q);
-  assign increment[3] = ApbDataW'(misses_q);
-  assign increment[4] = ApbDataW'(table_reads_q);
-  assign increment[5] = ApbDataW'(data_reads_q);
-  assign increment[6] = ApbDataW'(word_writes_q);
-  assign increment[7] = ApbDataW'(late_wake_q);
-  assign increment[8] = ApbDataW'(held_q);
+  assign increment[0] = ApbDataW'(events_q.wr_beat);
+  assign increment[1] = ApbDataW'(events_q.rd_reqs);
+  assign increment[2] = ApbDataW'(events_q.hits);
+  assign increment[3] = ApbDataW'(events_q.misses);
+  assign increment[4] = ApbDataW'(events_q.table_reads);
+  assign increment[5] = ApbDataW'(events_q.data_reads);
+  assign increment[6] = ApbDataW'(events_q.word_writes);
+  assign increment[7] = ApbDataW'(events_q.late_wake);
+  assign increment[8] = ApbDataW'(events_q.held);
 
   // COUNTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin

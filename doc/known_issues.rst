@@ -79,7 +79,7 @@ Weaknesses
 * pdl_pwr: an unused bank taken ahead is powered down for one slot at a time.
 * pdl_pwr: on both builds the chain-bound part of the configuration check is
   reached only by a geometry beyond the build, which also sets GEOM_ERR, so no
-  test shows it alone. No test holds four pictures at the chain bound with a
+  test shows it alone. The register bench checks when that part clears. No test holds four pictures at the chain bound with a
   long wake latency.
 * pdl_bsch: no test makes a write reach the write pool with its staged age
   already at the limit, so that arm of the pool's age update is not covered.
@@ -99,10 +99,15 @@ Weaknesses
   stopped at step 17.
 * pdl_rc: the path from ``rd_req_valid_i`` and ``rd_req_i`` to
   ``rd_req_ready_o`` is combinational (check, bank choice and grant), as the
-  rule "ready only in the clock the bank grants" needs. It needs its own
-  input and output delay budget at the block's boundary.
-* pdl_regs: the committed-row query that pdl_pack reads is a combinational
-  multiplexer over 2,176 bits in the large build. It has not been timed.
+  rule "ready only in the clock the bank grants" needs. It uses the input and
+  output delay budgets of the block's ports, 600 ps each, and meets them
+  before placement with the margin given in the synthesis notes.
+* No test checks the one-clock lag of the counters or an event in the clock
+  before a clear. The register unit test reads counters only after its
+  increments stop, and the top-level tests compare counters after traffic
+  drains (``life_counters`` clears in mid-traffic and passes on both builds).
+* The register bench's settling checks connect pdl_pwr to pdl_regs by port
+  name, so they do not cover the wiring between the two in pdl_rfc.
 * ``wr_commit_rowstart`` starts a row right after its own commit, so a context
   holds at most one unreported commit. A row start for an older row while two
   commits of the context are unreported is not reached at the top level.

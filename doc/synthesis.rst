@@ -115,9 +115,9 @@ Results
 -------
 
 All figures come from ``make synth`` (``syn/synth.sh small`` and
-``syn/synth.sh large``). Area is the Liberty area of the cells and macros.
-Timing is at the slow corner with ideal clocks and no wire parasitics, with
-the port delays of ``syn/constraint.sdc``.
+``syn/synth.sh large``), run on the current RTL. Area is the Liberty area of
+the cells and macros. Timing is at the slow corner with ideal clocks and no
+wire parasitics, with the port delays of ``syn/constraint.sdc``.
 
 .. list-table::
    :header-rows: 1
@@ -128,175 +128,219 @@ the port delays of ``syn/constraint.sdc``.
      - Cell area (um2)
      - Macro area (um2)
      - Setup WNS (ps)
-     - Setup TNS (ps)
      - Failing endpoints
+     - Hold WNS (ps)
      - Synthesis run time
    * - ``pdl_rfc_small``
-     - 585,281
-     - 83,257
-     - 77,640
+     - 593,102
+     - 83,292
+     - 78,535
      - 28,523
-     - -329.5
-     - -63,029
-     - 523
-     - 25 minutes
+     - +529.5
+     - 0
+     - +31.1
+     - 42 minutes
    * - ``pdl_rfc_large``
-     - 1,149,840
-     - 144,141
-     - 147,932
+     - 1,175,373
+     - 144,221
+     - 150,446
      - 68,237
-     - -907.4
-     - -753,859
-     - 1,470
-     - 61 minutes
+     - +175.9
+     - 0
+     - +31.1
+     - 82 minutes
 
-The small build was synthesized on the current RTL. The large build was
-synthesized on the RTL just before the scheduler change described below, the
-one change since, which is why its scheduler paths fail by more. Its read
-port's ready path misses by 154.7 ps. The run times were measured on a machine
-shared with other builds. Hold is reported by ``syn/sta.tcl`` as well but means
-little before the clock tree is built.
+Both builds meet 3.0 ns before placement. The run times are those of the
+flow's synthesis step on a machine shared with other builds and test runs
+(load between 10 and 25 on 8 cores). The same step took 25 and 61 minutes on
+a quieter machine in an earlier run. Hold means little before the clock tree
+is built.
 
-The large build uses 140 ``fakeram7_256x32``, 64 ``fakeregfile_128x64`` and 32
-``fakeregfile_32x46``, as in the mapping table.
+The small build uses 60 ``fakeram7_256x32``, 24 ``fakeregfile_128x64`` and 16
+``fakeregfile_32x46``, the large build 140, 64 and 32, as in the mapping
+table.
 
-Per unit, small build (``build/syn/small/units.rst``, written by
-``syn/unit_table.py`` from the flow's cell report):
+Per unit (``build/syn/<build>/units.rst``, written by ``syn/unit_table.py``
+from the flow's cell report):
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells
-     - Flops
-     - Cell area (um2)
-     - Macros
-     - Macro area (um2)
+     - Cells, small
+     - Flops, small
+     - Cell area (um2), small
+     - Cells, large
+     - Flops, large
+     - Cell area (um2), large
    * - ``u_bsch``
-     - 112,701
+     - 113,466
      - 14,594
-     - 14,483
-     - none
-     - 0
+     - 14,687
+     - 189,977
+     - 19,426
+     - 23,467
    * - ``u_cmp``
      - 7,580
      - 1,094
      - 1,007
-     - none
-     - 0
+     - 8,939
+     - 1,225
+     - 1,185
    * - ``u_dcmp``
      - 44,653
      - 6,560
      - 5,765
-     - none
-     - 0
+     - 86,023
+     - 13,120
+     - 11,390
    * - ``u_loc``
-     - 160,047
+     - 159,351
      - 24,423
-     - 21,588
-     - none
-     - 0
+     - 21,537
+     - 277,190
+     - 29,964
+     - 33,801
    * - ``u_pack``
      - 34,611
      - 4,756
      - 4,622
-     - none
-     - 0
+     - 45,427
+     - 6,529
+     - 6,087
    * - ``u_pwr``
-     - 14,527
+     - 14,308
      - 1,127
-     - 1,726
-     - none
-     - 0
+     - 1,725
+     - 15,549
+     - 1,193
+     - 1,833
    * - ``u_rc``
-     - 193,223
-     - 28,638
-     - 26,181
-     - 60 x fakeram7_256x32, 24 x fakeregfile_128x64, 16 x fakeregfile_32x46
-     - 28,523
+     - 201,469
+     - 28,648
+     - 26,926
+     - 525,619
+     - 69,576
+     - 69,274
    * - ``u_regs``
-     - 17,429
-     - 2,015
-     - 2,216
-     - none
-     - 0
-   * - ``top level``
+     - 17,154
+     - 2,040
+     - 2,214
+     - 25,656
+     - 3,135
+     - 3,323
+   * - top level
      - 410
      - 50
      - 52
-     - none
-     - 0
-   * - total
-     - 585,181
-     - 83,257
-     - 77,640
-     - 
-     - 28,523
+     - 757
+     - 53
+     - 86
+
+Every macro is in ``u_rc``: 28,523 um2 in the small build and 68,237 um2 in
+the large one.
 
 Worst paths
 -----------
 
-The small build fails 3.0 ns by 329.5 ps before placement. Every failing
-endpoint is in the bank scheduler: a context's commit flag makes its writes
-urgent in the write pool, the urgent banks leave the normal read arbiters, the
-pool's choice follows the read grants, and the low-priority read grants of the
-banks with urgent writes then pop the read queues, all in one clock. A first
-run on this RTL failed by 648 ps. Giving the low-priority read lanes the
-pool's urgent choice, which depends on registered state only, recovered 318
-ps without changing the order of issue. The rest needs the read grant split
-from the write choice by a register stage, which is not done.
-
-Named paths, small build, current RTL (``syn/sta.tcl``, ``named path`` lines
-of ``build/syn/small/report.txt``):
+The worst path of each build runs from ``l3_hit_q`` of a lookup bank, which
+selects between the hit address and the install address, to the address pins
+of that bank's data macros. The ten worst register-to-register endpoints of
+each build are ten address pins of one such bank, all at the same slack:
++535.2 ps in the small build (bank 1, 30 macros) and +175.9 ps in the large
+one (bank 3, 35 macros). The worst path into each unit and the named paths
+are given below (``syn/sta.tcl``, ``build/syn/<build>/report.txt``).
 
 .. list-table::
    :header-rows: 1
 
-   * - Path
-     - Worst endpoint
-     - Slack (ps)
-   * - Read port valid and request to ready (in to out, 600 ps budget at each end)
-     - ``rd_req_i`` to ``rd_req_ready_o[1]``
-     - -1.0
+   * - Endpoints
+     - Worst path
+     - Slack, small (ps)
+     - Slack, large (ps)
+   * - Read port ready (in to out, 600 ps budget at each end)
+     - ``rd_req_i`` to ``rd_req_ready_o``
+     - +529.5
+     - +401.5
    * - Write port ready through the scheduler, power manager and output queue
-     - from the compressor's skid register to ``wr_ready_o``
+     - the compressor's skid register to ``wr_ready_o``
      - +2,209.9
-   * - Request counts into the 32-bit counters
-     - ``rd_req_i`` to a counter of ``pdl_regs_cnt``
-     - +179.7
+     - +2,246.2
+   * - Request counts into the counters
+     - ``rd_req_i`` to the event register of ``pdl_regs_cnt``
+     - +960.4
+     - +661.3
    * - Committed-row bitmap to its readers (the packer's row query included)
      - a committed bit to the watermark of its slot
-     - +2,521.3
-   * - Cache data address to its 30 macros per lookup bank
+     - +2,516.8
+     - +2,495.6
+   * - Cache data address to its 30 or 35 macros per lookup bank
      - ``l3_hit_q`` to a data macro's address pin
-     - +542.8
+     - +535.2
+     - +175.9
+   * - Into ``u_bsch``
+     - a read queue pointer, through the lane arbiters and the pool's pick, to a bank's access register
+     - +1,049.8
+     - +995.1
+   * - Into ``u_loc``
+     - a lane's slot register to the map's input queue count
+     - +1,341.6
+     - +1,002.7
+   * - Into ``u_pack``
+     - a slot state to the sequencer's filler flag
+     - +1,278.2
+     - +1,258.2
+   * - Into ``u_cmp``
+     - a slot state to the compressor's stage registers
+     - +1,642.9
+     - +1,624.4
+   * - Into ``u_pwr``
+     - the geometry to the unused-bank register
+     - +1,861.7
+     - +1,850.5
+   * - Into ``u_dcmp``
+     - a lane's pending-queue pointer to its used count
+     - +2,170.9
+     - +2,156.9
 
-The ten worst register-to-register endpoints are all in the bank scheduler's
-read queues (``count_o`` and ``rd_ptr_q`` of banks 24 to 27), from -329.5 ps to
--286.8 ps, starting at the packer's commit flags. The write port's ready now
-comes from flops, so its old path through the stall chain is gone.
+The earlier runs missed in the bank scheduler (-329.5 ps small, -907.4 ps
+large) and on the read port's ready (-1.0 ps small, -154.7 ps large). Three
+changes closed them, none of which changes the order of any issue or grant.
+The logs of the top-level tests that were compared with those of the earlier
+RTL (every small-build test for the cache change, the ``wr_``, ``rd_``,
+``pwr_`` and ``life_`` tests of both builds for the scheduler change) are
+identical apart from wall-clock lines.
 
-The read port's ready depends on the request in the same clock (the check,
-the bank choice and the lookup bank's grant), because an idle port is ready
-only in the clock its lookup bank grants. With ABC's speed script on the
-earlier RTL of the same cache, this path met with +63 ps. With the delay-
-targeted pass of the current flow it misses by 1 ps. It must fit the 600 ps
-input and 600 ps output budgets together, so it has no margin for wires.
+- The scheduler's lane arbiters find the lowest request with log-depth prefix
+  logic instead of a linear chain over 28 or 32 banks.
+- The write pool no longer waits for the read grants that follow the urgency
+  mask. Each lane arbiter also grants the requests without the mask on trial,
+  and these trial grants equal the real ones whenever no powered bank has
+  urgent writes, which is the only case in which the pool looks at them.
+- The cache's lookup arbiter picks one-hot from a registered mask instead of
+  encoding and decoding a winner index, and the counters add each clock's
+  events one clock later, which takes the accepted-request sum off the read
+  port's ready path.
+
+The read port's ready still depends on the request in the same clock, as the
+rule "ready only in the clock its lookup bank grants" needs, and it meets the
+600 ps input and output budgets with +401.5 ps to spare in the large build.
+The cache data address has the least margin. Its 175.9 ps in the large build
+must cover the wires to 35 macros after placement, which has not been run for
+that build.
 
 Run time
 --------
 
-With the unit hierarchy kept, ABC maps each module on its own, and the small
-build's synthesis took 25 minutes with the delay-targeted pass. The speed
-script took 1 hour 57 minutes on the same hierarchy on a busy machine, most of
-it in the two lookup banks (about 25 minutes each). The earlier flat run of
-the large build (about 825,000 gates in one ABC run) did not finish in 95
-minutes.
+With the unit hierarchy kept, ABC maps each module on its own. The speed
+script took 1 hour 57 minutes for the small build on the same hierarchy on a
+busy machine, most of it in the two lookup banks (about 25 minutes each). An
+earlier flat run of the large build (about 825,000 gates in one ABC run) did
+not finish in 95 minutes.
 
 Limits
 ------
 
 - Nothing is placed, so the slack above has no wire delay and no clock skew.
 - The macro Liberty files have one timing view, used at both corners.
-- The large build was timed on the RTL before the last scheduler change.
 - ``make pnr`` lays out single units only (see the layout notes).

@@ -116,8 +116,9 @@ Results
 
 All figures come from ``make synth`` (``syn/synth.sh small`` and
 ``syn/synth.sh large``). Since those runs the RTL has changed only in a
-comment of ``pdl_bsch_pool`` and in ``pdl_regs_cnt``, whose event registers
-were gathered into one struct register with the same logic. Area is the Liberty area of
+comment of ``pdl_bsch_pool``, in the reduced layout configuration of
+``pdl_pkg``, and in ``pdl_regs_cnt``, whose event registers were gathered into
+one struct register with the same logic. Area is the Liberty area of
 the cells and macros. Timing is at the slow corner with ideal clocks and no
 wire parasitics, with the port delays of ``syn/constraint.sdc``.
 

@@ -24,9 +24,6 @@ Missed figures
    * - Write port, one beat per clock
      - 1.000 small and 0.908 large with noisy testsrc2, 0.906 small and 0.731 large with full-range blocks (``make test``, test ``wr_rate``)
      - Each bank takes one word per clock and a picture writes into one bank at a time, so content of more than 128 bits per block (10-bit noise, full-range blocks) cannot go faster. These are the rates the banks allow for that content, and the test holds the port to them.
-   * - Timing of both builds at 333 MHz before placement
-     - small: WNS -329.5 ps, 523 failing endpoints, all in pdl_bsch (``make synth-small``); large: WNS -907.4 ps on the RTL before the last scheduler change (``make synth-large``)
-     - The bank scheduler decides the normal read grants, the write pool's choice and the low-priority read grants in one clock. One restructuring (the pool's urgent choice from registered state) took the first run's -648 ps to -329.5 ps. Splitting the read grant from the write choice with a register stage is not done. The read port's ready path misses by 1 ps with the flow's delay-targeted ABC pass (+63 ps with the speed script on earlier RTL). The large build's read port ready path misses by 154.7 ps.
    * - Unbounded progress proof for pdl_rc
      - progress checked in simulation only (``make -C formal rc-sim``, seed 7101: longest wait 33 of 40 clocks)
      - Order and the in-flight limit are proved unbounded by k-induction (``make formal``). The progress proof (abc pdr, ``make -C formal rc-open``) was stopped undecided at frame 12 after 6 minutes with the order helpers assumed, and an earlier run without them at frame 24 after 35 minutes.
@@ -116,6 +113,15 @@ Weaknesses
   the scheduler's write pool only briefly.
 * ``wr_age_wake`` covers a late wake of a picture's first bank, not of a later
   bank of its chain.
+* On the reduced build ``pdl_rfc_layout``, ``wr_age_reads`` (seed 1116) fails
+  its own stimulus check, because one lookup bank cannot keep a bank busy in
+  90% of the clocks. ``rd_dr16``, ``life_dr3`` and ``life_errors`` write with
+  contexts 2 and 3, which the two-context build does not have. None of these
+  runs is in a CI list; the six tests of ``dv/gate/tests.list`` pass on that
+  build's RTL and netlist.
+* A packer output queue of 3 words passes the lint, elaboration checks and RTL
+  tests of the reduced build but has not been synthesized. The reduced build
+  uses 4.
 * The message model of the cache does not change the cache enable bit, and
   the cycle model has no invalidation walk, release or enable change. The
   formal harnesses are not part of ``make lint``.
@@ -130,14 +136,20 @@ Weaknesses
 Not built yet
 -------------
 
-* ``make pnr`` lays out one unit only, pdl_cmp of the small build. Neither
-  build, nor the reduced build ``pdl_rfc_layout`` (364,503 cells after
-  synthesis), can go through the layout flow whole, and one full-size lookup
-  bank (pdl_rc_bank, 62,393 cells) and the other units have not been laid out.
-* The gate-level top-level test (``rd_errors``, seed 5101, on the
-  ``pdl_rfc_layout`` netlist in Verilator) has not run. Verilator needed more
-  than 7 GB for the flattened netlist and was stopped, so ``dv/gate/run.sh``
-  and ``make pnr`` fail at that step.
-* The layout figures of pdl_cmp and the ``pdl_rfc_layout`` netlist predate the
-  latest changes to pdl_cmp, pdl_pack, pdl_bsch, pdl_pwr and pdl_rfc, and must
-  be measured again.
+* ``make pnr`` lays out three units of the small build on their own. pdl_cmp
+  and pdl_pwr pass. pdl_loc_lane fails, because the flow stops in clock tree
+  synthesis when hold repair reaches its buffer limit (1,300 endpoints fed
+  straight from input ports miss hold by up to 139.2 ps against the 50 ps
+  minimum input delay, which is measured from an ideal clock edge). No flow
+  setting has been changed for it yet, so ``make pnr`` fails at that step.
+* Neither build can go through the layout flow whole, nor can the reduced
+  build ``pdl_rfc_layout``. At the smallest configuration its units accept,
+  it synthesizes to 225,011 cells (``syn/synth.sh layout``) against the
+  40,000 aimed for, after a first configuration of 364,503 cells, so it has
+  not been laid out. One full-size lookup bank (pdl_rc_bank, 62,393 cells,
+  about 18 GB and several hours) has not been laid out, nor have pdl_bsch,
+  pdl_rc, pdl_pack, pdl_dcmp, pdl_loc_awc and pdl_regs.
+* Neither full build has been placed, so the synthesis margins have no wire
+  delay. The cache data address has the least, +175.9 ps in the large build
+  (``make synth-large``), to cover the wires to 35 data macros. A registered
+  address per macro row would add margin and has not been done.

@@ -5,8 +5,9 @@ Neither build can go through the layout flow whole on our machines. The
 small build synthesizes to 593,102 cells (``make synth-small``), and the flow needs about 18 GB for
 60,000 cells on ASAP7. We therefore lay out the frame store unit by unit, and
 we run the gate-level checks on a reduced build of the whole block,
-``pdl_rfc_layout``. Three units of the small build go through the flow on
-their own (``pdl_cmp``, ``pdl_pwr`` and ``pdl_loc_lane``).
+``pdl_rfc_layout``. Three units of the small build are run through the flow
+on their own. ``pdl_cmp`` and ``pdl_pwr`` pass, and ``pdl_loc_lane`` stops in
+clock tree synthesis (see Results).
 
 ``make pnr`` runs three steps:
 

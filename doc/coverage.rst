@@ -9,12 +9,12 @@ with Verilator's ``--coverage-line``, and the top level also with
 its own data file under ``build/cov``. The configuration file
 ``dv/scripts/coverage.vlt`` turns line coverage off for the testbench, so only
 ``rtl/`` is instrumented. Toggle and expression coverage are not built, and
-the top-level models keep ``-O2``.
+the top-level models compile their run-time code with ``-O2``.
 
 ``make coverage`` merges the data files with ``verilator_coverage --write``,
 applies the exclusions and checks the figures. It reads what the last
-``make test`` wrote, so it must run after it. ``make ci`` runs it between
-``test`` and the mutants, as a gate. The plain models that ``make -f dv/tb.mk
+``make test`` wrote, so it must run after it. ``make ci`` runs it as a gate
+once every test has written its data. The plain models that ``make -f dv/tb.mk
 top-run`` and the mutant runs build are unchanged and carry no coverage.
 
 Lines and branches

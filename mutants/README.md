@@ -42,8 +42,8 @@ after the chain bound was added and still name the same statements.
 
 ## Running
 
-`make mutants` runs `run.sh` on the units listed in `ci_units`, `JOBS` rows at
-a time. `mutants/run.sh UNIT ...` runs the rows of the named units.
+`make mutants` runs `run.sh` on the units listed in `ci_units`, `JOBS` jobs
+at a time, or as many as the job server of the calling make allows. `mutants/run.sh UNIT ...` runs the rows of the named units.
 
 1. The unmutated tree is copied to `build/mutants/base`. Each model that the
    selected rows use is built there once, and each distinct test is run there.

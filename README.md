@@ -59,9 +59,17 @@ unit testbench and the top-level test lists on both builds, on models built with
 line coverage), `coverage` (the 90% line and branch gate and the test plan's
 cover points, from the data of those same runs), `mutants` (the mutant table)
 and `formal` (the SymbiYosys proofs and their simulation runs). `.ci/run`
-installs the packages the tests need (ffmpeg for the test content) and calls
-`make ci`. Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys must
-be on the path.
+installs the packages the tests need (ffmpeg for the test content, ccache for
+the model builds) and calls `make ci`. Verilator 5.052, slang, Yosys with
+`read_slang` and SymbiYosys must be on the path.
+
+All six stages run under one make with one job server. The mutant runs and
+the proofs start beside the tests, each top-level test is a make target of its
+own, started longest first by the times in `dv/scripts/run_times.tsv`
+(written by `make -f dv/tb.mk top-times`), and the coverage report waits for
+the data of every test. The Verilator models compile through ccache, and a
+mutant copy reuses the objects of the unmutated model unless its fault changes
+the model's declarations.
 
 ## Measured results
 
@@ -80,9 +88,11 @@ be on the path.
 | Write port rate, noisy testsrc2 640x368 | 1 beat per clock | 1.000 small; 0.908 large, which is what the banks allow for that 10-bit content | `make test` (`wr_rate`) |
 | Write port rate, full-range blocks | 1 beat per clock | 0.906 small, 0.731 large (banks allow 0.906 and 0.730) | `make test` (`wr_rate`) |
 | Line and branch coverage of `rtl/`, both builds, unit and top-level tests | at least 90% each | lines 1,156 of 1,156 (100%), branches 942 of 944 (99.8%), 5 exclusions; 99 of 99 cover-point bins | `make coverage` |
-| Slow-corner setup slack at 333 MHz before placement, small build | at least 0 | -329.5 ps (missed, in the bank scheduler's issue path); synthesis 25 minutes | `make synth-small` |
-| The same, large build | at least 0 | -907.4 ps (missed) on the RTL before the last scheduler change; synthesis 61 minutes | `make synth-large` |
-| Layout at 333 MHz, both corners | routed, no DRC, no negative slack | pdl_cmp only: routed, 0 DRC, setup +1,133 ps and hold +44.5 ps (slow), +1,508 ps and +37.2 ps (fast), on RTL before the latest write-path changes | `make pnr` |
+| Slow-corner setup slack at 333 MHz before placement, small build | at least 0 | +529.5 ps, 593,102 cells; read port ready +529.5 ps; synthesis 42 minutes on a shared machine | `make synth-small` |
+| The same, large build | at least 0 | +175.9 ps (cache data address), 1,175,373 cells; read port ready +401.5 ps; synthesis 82 minutes on a shared machine | `make synth-large` |
+| Layout at 333 MHz, both corners, units of the small build | routed, no DRC, no negative slack | pdl_cmp: setup +1,395 ps, hold +54.7 ps (slow), +1,713 ps and +40.6 ps (fast); pdl_pwr: +1,103 ps and +71.7 ps (slow), +1,909 ps and +33.5 ps (fast); both routed with 0 DRC. pdl_loc_lane stops in clock tree synthesis (missed) | `make pnr` |
+| Reduced build `pdl_rfc_layout` | about 40,000 cells, laid out | 225,011 cells, not laid out (missed) | `make pnr` (`syn/synth.sh layout`) |
+| Gate-level checks on the reduced build's netlist | reset from X with every control output known; one top-level test | reset from X passes (3,852 checks); six top-level tests pass | `make pnr` (`dv/gate/run.sh`) |
 | Mutant table, 30 deliberate one-line test bugs | all killed, at most 2 waived | 26 killed, 2 waived as equivalent (M05, M12), 2 gone with their lines (M01, M03) | `make mutants` |
 | CI run time (`make ci`) | about 30 minutes on 8 cores | 58 minutes on 8 cores shared with two synthesis runs, 217 CPU-minutes | `.ci/run` |
 

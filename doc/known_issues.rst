@@ -119,6 +119,12 @@ Weaknesses
   contexts 2 and 3, which the two-context build does not have. None of these
   runs is in a CI list; the six tests of ``dv/gate/tests.list`` pass on that
   build's RTL and netlist.
+* CI time: the mutant rows whose fault changes the declarations of the
+  top-level model (M09 and M11) miss the compiler cache and rebuild the whole
+  small model, about 11 CPU-minutes each.
+* ``dv/scripts/run_times.tsv`` holds the run times of the small build's tests
+  only. The large build's tests are started by clock budget until ``make -f
+  dv/tb.mk top-times`` is run after a full ``make test``.
 * A packer output queue of 3 words passes the lint, elaboration checks and RTL
   tests of the reduced build but has not been synthesized. The reduced build
   uses 4.

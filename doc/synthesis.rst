@@ -281,6 +281,10 @@ are given below (``syn/sta.tcl``, ``build/syn/<build>/report.txt``).
      - ``l3_hit_q`` to a data macro's address pin
      - +535.2
      - +175.9
+   * - Read response ready into the cache's output queues
+     - ``rd_rsp_ready_i`` to an output queue count
+     - not run
+     - +2,180.2
    * - Into ``u_bsch``
      - a read queue pointer, through the lane arbiters and the pool's pick, to a bank's access register
      - +1,049.8
@@ -324,6 +328,13 @@ identical apart from wall-clock lines.
   encoding and decoding a winner index, and the counters add each clock's
   events one clock later, which takes the accepted-request sum off the read
   port's ready path.
+
+The read response ready row was added to ``syn/sta.tcl`` after the runs
+above. Its large-build figure comes from the same query run in OpenSTA on the
+netlist of that ``make synth-large`` run, and the small build has not been
+timed for it. The packer's ready paths end in ``u_pack``, whose worst path
+has more than 1,250 ps in both builds, so neither ready path needs a
+register.
 
 The read port's ready still depends on the request in the same clock, as the
 rule "ready only in the clock its lookup bank grants" needs, and it meets the

@@ -92,6 +92,7 @@ named_path "write port ready" -to $wr_ready
 named_path "request counts into the counters" -to $counters
 named_path "committed-row bitmap to its readers" -from $table_rows
 named_path "cache data address to the macros" -to $data_addr
+named_path "read response ready into the output queues" -from [get_ports rd_rsp_ready_i*]
 
 # WORST PATHS IN FULL
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \

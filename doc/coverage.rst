@@ -102,13 +102,12 @@ The report goes to the console and to ``build/cov/code.txt`` and
 Results
 -------
 
-The last run of ``make coverage`` after ``make test`` on both builds, in
-``.ci/run``, gave these figures. Every file of ``rtl/`` with points is at 100%
-of its lines, and every file but two at 100% of its branches. That run was
-made before the write pool's oldest-entry and per-bank reductions were put
-into shared functions (a change to ``pdl_bsch_pool.sv`` that keeps its issue
-order), and coverage has not been measured since, so the figures of that file
-are not yet confirmed on the current RTL.
+The last run of ``make coverage`` after ``make test`` on both builds, in a
+clean-clone ``.ci/run``, gave these figures. Every file of ``rtl/`` with points
+is at 100% of its lines, and every file but two at 100% of its branches. That
+run was made on the tree just before the event registers of
+``pdl_regs_cnt.sv`` were gathered into one struct register with the same
+logic, so the line count of that file may differ by a few points today.
 
 .. list-table::
    :header-rows: 1
@@ -117,10 +116,10 @@ are not yet confirmed on the current RTL.
      - Covered
      - Goal
    * - Lines
-     - 1,156 of 1,156 (100%)
+     - 1,226 of 1,226 (100%)
      - 90%
    * - Branches
-     - 942 of 944 (99.8%)
+     - 939 of 941 (99.8%)
      - 90%
    * - Cover-point bins
      - 99 of 99

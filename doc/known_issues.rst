@@ -30,9 +30,6 @@ Missed figures
    * - Read bound of pdl_bsch
      - 18 clocks at most in simulation (``make -C formal bsch-sim``, seed 7201)
      - A read has no age, so reads of a bank are bounded only while the writes to that bank leave it clocks. The formal read bound, under a write rate of one word in two clocks, is undecided (``make -C formal bsch-open``, abc pdr stopped at frame 14 after 16 minutes).
-   * - CI run time of about 30 minutes on 8 cores
-     - 58 minutes on 8 cores shared with two synthesis runs, 217 CPU-minutes (``.ci/run``)
-     - The top-level models are built with line coverage, which makes their compilation several times longer, the target-1 run alone is about 3.9 million clocks, and each top-level mutant builds a model of its own (the mutants took 17 minutes). At 217 CPU-minutes a two-core machine would need close to two hours; this was not run.
 
 Failing tests
 -------------
@@ -119,6 +116,9 @@ Weaknesses
   contexts 2 and 3, which the two-context build does not have. None of these
   runs is in a CI list; the six tests of ``dv/gate/tests.list`` pass on that
   build's RTL and netlist.
+* CI time on a 2-core machine has not been measured. At the 166 CPU-minutes
+  of the last ``.ci/run`` it would need about 85 minutes, inside the two-hour
+  limit, if the stages keep both cores busy.
 * CI time: the mutant rows whose fault changes the declarations of the
   top-level model (M09 and M11) miss the compiler cache and rebuild the whole
   small model, about 11 CPU-minutes each.

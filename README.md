@@ -6,6 +6,9 @@ back ends. It compresses 4x4 blocks to a minimum and 16 deltas, packs them into
 block is found with one prefix sum, and serves four or eight in-order read
 ports through a non-blocking cache of decompressed blocks.
 
+This is release 1.0. What it does not yet meet is listed, with the best
+figure measured, in `doc/known_issues.rst`.
+
 ```
             write port (1 beat/clk)                        read ports (4 or 8)
                    |                                              |

@@ -283,7 +283,7 @@ are given below (``syn/sta.tcl``, ``build/syn/<build>/report.txt``).
      - +175.9
    * - Read response ready into the cache's output queues
      - ``rd_rsp_ready_i`` to an output queue count
-     - not run
+     - +2,180.1
      - +2,180.2
    * - Into ``u_bsch``
      - a read queue pointer, through the lane arbiters and the pool's pick, to a bank's access register
@@ -330,9 +330,8 @@ identical apart from wall-clock lines.
   port's ready path.
 
 The read response ready row was added to ``syn/sta.tcl`` after the runs
-above. Its large-build figure comes from the same query run in OpenSTA on the
-netlist of that ``make synth-large`` run, and the small build has not been
-timed for it. The packer's ready paths end in ``u_pack``, whose worst path
+above. Its figures come from ``syn/sta.tcl`` (small) and the same query (large)
+run again in OpenSTA on the netlists of those runs. The packer's ready paths end in ``u_pack``, whose worst path
 has more than 1,250 ps in both builds, so neither ready path needs a
 register.
 

@@ -96,6 +96,7 @@ the model's declarations.
 | Layout at 333 MHz, both corners, units of the small build | routed, no DRC, no negative slack | pdl_cmp: setup +1,395 ps, hold +54.7 ps (slow), +1,713 ps and +40.6 ps (fast); pdl_pwr: +1,103 ps and +71.7 ps (slow), +1,909 ps and +33.5 ps (fast); both routed with 0 DRC. pdl_loc_lane stops in clock tree synthesis (missed) | `make pnr` |
 | Reduced build `pdl_rfc_layout` | about 40,000 cells, laid out | 225,011 cells, not laid out (missed) | `make pnr` (`syn/synth.sh layout`) |
 | Gate-level checks on the reduced build's netlist | reset from X with every control output known; one top-level test | reset from X passes (3,852 checks); six top-level tests pass | `make pnr` (`dv/gate/run.sh`) |
+| Proofs at small sizes | exactly-once, in-order responses and the gating rule | proved unbounded: read cache order and in-flight limit, scheduler exactly-once delivery and write bound, power gating rule; undecided and listed: read cache progress, scheduler read bound; 6 min 44 s alone (9.9 CPU-minutes), 14 minutes beside the tests in `.ci/run` | `make formal` |
 | Mutant table, 30 deliberate one-line test bugs | all killed, at most 2 waived | 26 killed, 2 waived as equivalent (M05, M12), 2 gone with their lines (M01, M03) | `make mutants` |
 | CI run time (`make ci`) | about 30 minutes on 8 cores | 32.8 minutes and 166 CPU-minutes on 8 cores (shared with a timing run for part of it), clean clone, empty compiler cache; a 2-core machine has not been tried | `.ci/run` |
 

@@ -1481,41 +1481,10 @@ module tb_pdl_regs;
   endfunction
 
   function automatic void load_spec();
-    string offsets[$] = '{
-        "ID",
-        "CTRL",
-        "SEQ_CFG",
-        "PIC_SIZE",
-        "WAKE_LATENCY",
-        "FILL_RATE",
-        "WAKE_THRESHOLD",
-        "GEOMETRY",
-        "ALLOC",
-        "RELEASE",
-        "SLOT_STATE",
-        "RELEASED",
-        "IRQ_STATUS",
-        "IRQ_ENABLE",
-        "ERR_INFO",
-        "ERR_POS",
-        "CNT_WR_BEATS",
-        "CNT_RD_REQS",
-        "CNT_HITS",
-        "CNT_MISSES",
-        "CNT_TABLE_READS",
-        "CNT_DATA_READS",
-        "CNT_WORD_WRITES",
-        "CNT_LATE_WAKES",
-        "CNT_HELD_CYCLES",
-        "CNT_BANK_ON_LO",
-        "CNT_BANK_ON_HI",
-        "CNT_CTRL"
-    };
-
     // Offsets, 0x000 to 0x06C in map order
-    foreach (offsets[index]) begin
-      spec_macro[{"PDL_REG_", offsets[index]}] = 4 * index;
-      spec_reset[offsets[index]] = 0;
+    foreach (top_names[index]) begin
+      spec_macro[{"PDL_REG_", top_names[index]}] = 4 * index;
+      spec_reset[top_names[index]] = 0;
     end
     spec_macro["PDL_NUM_SLOTS"] = 16;
     spec_macro["PDL_REG_SLOT_BASE"] = 'h100;

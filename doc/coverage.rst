@@ -104,10 +104,7 @@ Results
 
 The last run of ``make coverage`` after ``make test`` on both builds, in a
 clean-clone ``.ci/run``, gave these figures. Every file of ``rtl/`` with points
-is at 100% of its lines, and every file but two at 100% of its branches. That
-run was made on the tree just before the event registers of
-``pdl_regs_cnt.sv`` were gathered into one struct register with the same
-logic, so the line count of that file may differ by a few points today.
+is at 100% of its lines, and every file but two at 100% of its branches.
 
 .. list-table::
    :header-rows: 1
@@ -116,10 +113,10 @@ logic, so the line count of that file may differ by a few points today.
      - Covered
      - Goal
    * - Lines
-     - 1,226 of 1,226 (100%)
+     - 1,196 of 1,196 (100%)
      - 90%
    * - Branches
-     - 939 of 941 (99.8%)
+     - 940 of 942 (99.8%)
      - 90%
    * - Cover-point bins
      - 99 of 99

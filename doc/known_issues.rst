@@ -116,8 +116,8 @@ Weaknesses
   contexts 2 and 3, which the two-context build does not have. None of these
   runs is in a CI list; the six tests of ``dv/gate/tests.list`` pass on that
   build's RTL and netlist.
-* CI time on a 2-core machine has not been measured. At the 166 CPU-minutes
-  of the last ``.ci/run`` it would need about 85 minutes, inside the two-hour
+* CI time on a 2-core machine has not been measured. At the 152 CPU-minutes
+  of the last ``.ci/run`` it would need about 80 minutes, inside the two-hour
   limit, if the stages keep both cores busy.
 * CI time: the mutant rows whose fault changes the declarations of the
   top-level model (M09 and M11) miss the compiler cache and rebuild the whole

@@ -90,7 +90,7 @@ the model's declarations.
 | Lookups per clock on the smooth trace, cache enabled | reported only | 640x360: 1.52 small, 2.96 large; full-size band: 1.55 small, 2.79 large | `make test` (`rd_trace_smooth`, `rd_trace_full`) |
 | Write port rate, noisy testsrc2 640x368 | 1 beat per clock | 1.000 small; 0.908 large, which is what the banks allow for that 10-bit content | `make test` (`wr_rate`) |
 | Write port rate, full-range blocks | 1 beat per clock | 0.906 small, 0.731 large (banks allow 0.906 and 0.730) | `make test` (`wr_rate`) |
-| Line and branch coverage of `rtl/`, both builds, unit and top-level tests | at least 90% each | lines 1,226 of 1,226 (100%), branches 939 of 941 (99.8%), 5 exclusions; 99 of 99 cover-point bins | `make coverage` |
+| Line and branch coverage of `rtl/`, both builds, unit and top-level tests | at least 90% each | lines 1,196 of 1,196 (100%), branches 940 of 942 (99.8%), 5 exclusions; 99 of 99 cover-point bins | `make coverage` |
 | Slow-corner setup slack at 333 MHz before placement, small build | at least 0 | +529.5 ps, 593,102 cells; read port ready +529.5 ps; synthesis 42 minutes on a shared machine | `make synth-small` |
 | The same, large build | at least 0 | +175.9 ps (cache data address), 1,175,373 cells; read port ready +401.5 ps; synthesis 82 minutes on a shared machine | `make synth-large` |
 | Layout at 333 MHz, both corners, units of the small build | routed, no DRC, no negative slack | pdl_cmp: setup +1,395 ps, hold +54.7 ps (slow), +1,713 ps and +40.6 ps (fast); pdl_pwr: +1,103 ps and +71.7 ps (slow), +1,909 ps and +33.5 ps (fast); both routed with 0 DRC. pdl_loc_lane stops in clock tree synthesis (missed) | `make pnr` |
@@ -98,7 +98,7 @@ the model's declarations.
 | Gate-level checks on the reduced build's netlist | reset from X with every control output known; one top-level test | reset from X passes (3,852 checks); six top-level tests pass | `make pnr` (`dv/gate/run.sh`) |
 | Proofs at small sizes | exactly-once, in-order responses and the gating rule | proved unbounded: read cache order and in-flight limit, scheduler exactly-once delivery and write bound, power gating rule; undecided and listed: read cache progress, scheduler read bound; 6 min 44 s alone (9.9 CPU-minutes), 14 minutes beside the tests in `.ci/run` | `make formal` |
 | Mutant table, 30 deliberate one-line test bugs | all killed, at most 2 waived | 26 killed, 2 waived as equivalent (M05, M12), 2 gone with their lines (M01, M03) | `make mutants` |
-| CI run time (`make ci`) | about 30 minutes on 8 cores | 32.8 minutes and 166 CPU-minutes on 8 cores (shared with a timing run for part of it), clean clone, empty compiler cache; a 2-core machine has not been tried | `.ci/run` |
+| CI run time (`make ci`) | about 30 minutes on 8 cores | 22.2 minutes and 152 CPU-minutes on 8 cores, clean clone, empty compiler cache; a 2-core machine has not been tried | `.ci/run` |
 
 Synthesis, layout and the open items are described in `doc/synthesis.rst`,
 `doc/layout.rst` and `doc/known_issues.rst`.

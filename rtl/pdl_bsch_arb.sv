@@ -26,41 +26,20 @@ module pdl_bsch_arb #(
     return prefix << 1;
   endfunction
 
-  // LOWEST REQUEST AFTER THE LAST WINNER
-  // The masked and the plain vectors are resolved side by side and chosen at
-  // the end.
-  logic [Num-1:0] masked;
-  logic [Num-1:0] masked_below;
-  logic [Num-1:0] plain_below;
+  // Lowest request after the last winner, else the lowest request. The masked
+  // and the plain vectors are resolved side by side and chosen at the end.
+  function automatic logic [Num-1:0] lowest(input logic [Num-1:0] request,
+                                            input logic [Num-1:0] after);
+    logic [Num-1:0] masked;
+    masked = request & after;
+    return (|masked) ? (masked & ~below(masked)) : (request & ~below(request));
+  endfunction
 
-  always_comb begin
-    masked       = req_i & mask_q;
-    masked_below = below(masked);
-    plain_below  = below(req_i);
-    if (|masked) begin
-      grant_o   = masked & ~masked_below;
-      mask_next = masked_below;
-    end else begin
-      grant_o   = req_i & ~plain_below;
-      mask_next = plain_below;
-    end
-  end
-
-  // TRIAL GRANT
-  logic [Num-1:0] trial_masked;
-  logic [Num-1:0] trial_masked_below;
-  logic [Num-1:0] trial_plain_below;
-
-  always_comb begin
-    trial_masked       = trial_req_i & mask_q;
-    trial_masked_below = below(trial_masked);
-    trial_plain_below  = below(trial_req_i);
-    if (|trial_masked) begin
-      trial_grant_o = trial_masked & ~trial_masked_below;
-    end else begin
-      trial_grant_o = trial_req_i & ~trial_plain_below;
-    end
-  end
+  // GRANTS
+  // The trial grant uses the same round-robin state and leaves it unchanged.
+  assign grant_o       = lowest(req_i, mask_q);
+  assign trial_grant_o = lowest(trial_req_i, mask_q);
+  assign mask_next     = (|(req_i & mask_q)) ? below(req_i & mask_q) : below(req_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -147,39 +147,33 @@ module pdl_bsch_pool
 
   // PICKED ENTRY
   // Fields are gathered bit by bit as AND-OR trees over the one-hot pick.
-  logic [ BankIdxW-1:0][PoolDepth-1:0] bank_bits;
-  logic [WordAddrW-1:0][PoolDepth-1:0] addr_bits;
-  logic [     CtxW-1:0][PoolDepth-1:0] ctx_bits;
-  logic [     IdxW-1:0][PoolDepth-1:0] idx_bits;
+  typedef struct packed {
+    logic [BankIdxW-1:0]  bank;
+    logic [WordAddrW-1:0] addr;
+    logic [CtxW-1:0]      ctx;
+    logic [IdxW-1:0]      idx;
+  } fields_t;
+
+  fields_t [      PoolDepth-1:0]                fields;
+  logic    [$bits(fields_t)-1:0][PoolDepth-1:0] field_bits;
+  fields_t                                      picked;
 
   always_comb begin
     for (int e = 0; e < PoolDepth; e++) begin
-      for (int k = 0; k < BankIdxW; k++) begin
-        bank_bits[k][e] = bank_q[e][k];
-      end
-      for (int k = 0; k < WordAddrW; k++) begin
-        addr_bits[k][e] = addr_q[e][k];
-      end
-      for (int k = 0; k < CtxW; k++) begin
-        ctx_bits[k][e] = ctx_q[e][k];
-      end
-      for (int k = 0; k < IdxW; k++) begin
-        idx_bits[k][e] = e[k];
+      fields[e] = '{bank: bank_q[e], addr: addr_q[e], ctx: ctx_q[e], idx: IdxW'(e)};
+      for (int k = 0; k < $bits(fields_t); k++) begin
+        field_bits[k][e] = fields[e][k];
       end
     end
-    for (int k = 0; k < BankIdxW; k++) begin
-      issue_bank_o[k] = |(pick & bank_bits[k]);
-    end
-    for (int k = 0; k < WordAddrW; k++) begin
-      issue_addr_o[k] = |(pick & addr_bits[k]);
-    end
-    for (int k = 0; k < CtxW; k++) begin
-      issue_ctx_o[k] = |(pick & ctx_bits[k]);
-    end
-    for (int k = 0; k < IdxW; k++) begin
-      pick_idx[k] = |(pick & idx_bits[k]);
+    for (int k = 0; k < $bits(fields_t); k++) begin
+      picked[k] = |(pick & field_bits[k]);
     end
   end
+
+  assign issue_bank_o = picked.bank;
+  assign issue_addr_o = picked.addr;
+  assign issue_ctx_o  = picked.ctx;
+  assign pick_idx     = picked.idx;
 
   // ENTRY UPDATE
   logic [PoolDepth-1:0] remain;

@@ -59,8 +59,7 @@ configurations of ``pdl_pkg`` (``CfgSmall``, ``CfgLarge``). The wrappers
      - 16
      - 16
 
-A word is 128 bits. A page is 256 words (32,768 bits). The run-ahead depth D
-used in the wake threshold is 16 words in both builds.
+A word is 128 bits. A page is 256 words (32,768 bits).
 
 Clock and reset
 ---------------
@@ -291,8 +290,8 @@ out.
 
 With no read traffic, every bank awake in time, no pool stall and the
 configuration error clear, N beats offered back to back are accepted within
-max(N, W) + 2 D clocks (D = 16). The margin covers the clocks before the
-first words of the run reach their bank.
+max(N, W) + 32 clocks. The margin covers the clocks before the first words of
+the run reach their bank.
 
 Write errors
 ~~~~~~~~~~~~
@@ -597,12 +596,24 @@ so it is awake when the current bank fills. The threshold in pages is
 
    ceil((WAKE_LATENCY * FILL_RATE + D * 128) / 32,768) + NumCtx + 1
 
-with D = 16. It is shown in WAKE_THRESHOLD. When the threshold is not smaller
-than the data pages of a picture's first bank (bank pages minus T), when the
-sequence geometry is beyond the build, or when its chain bound (below) is over
-8 banks, the configuration error is flagged and
-``wr_ready_o`` is held low until the configuration is corrected. No beat is
-lost.
+and is shown in WAKE_THRESHOLD. FILL_RATE covers the words that the bank
+takes while the next one wakes. D is the run-ahead, the largest number of
+words that can wait for one bank between the packer and the bank port. The
+packer has placed their bits in pages already, so it can be D words ahead of
+the bank. Every word in the packer output queue, the staging queue and the
+write pool (see Write issue and commit bounds) can be for the bank that is
+being filled, so
+
+   D = PackOutDepth + StageDepth + PoolDepth = 8 + 4 + 16 = 28 words
+
+in both builds. The NumCtx + 1 pages cover the other contexts, each of which
+can take a page just after the crossing and leave it almost empty.
+
+When the threshold is not smaller than the data pages of a picture's first
+bank (bank pages minus T), when the sequence geometry is beyond the build, or
+when its chain bound (below) is over 8 banks, the configuration error is
+flagged and ``wr_ready_o`` is held low until the configuration is corrected.
+No beat is lost.
 
 A page take whose bank has not acknowledged stalls the writer and counts one
 late wake. A page take that needs a bank while the pool is empty stalls the

@@ -246,10 +246,6 @@ the Yosys elaboration checks (``make elab-layout``). The ``lint`` and
      - 8
      - 4
      -
-   * - Bank write queue
-     - 8
-     - 8
-     - kept, because it only enters the wake threshold
 
 A packer output queue of 3 words also passes the lint, the elaboration
 checks and the same tests on the RTL, and would remove one entry. It was

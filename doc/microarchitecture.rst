@@ -97,9 +97,12 @@ checks that no take ever needs a bank past the bound.
 
 The wake threshold has three register stages of its own: the product of
 WAKE_LATENCY and FILL_RATE, the threshold in pages, and then the prefetch page
-and the configuration error. The threshold resets to zero, so no false
-configuration error is raised while the stages fill after reset. The
-interface specification gives the resulting delays as seen over APB.
+and the configuration error. Its run-ahead term comes from
+``run_ahead_words`` in ``pdl_pkg``, the packer output queue plus
+``WriteStageDepth`` and ``WritePoolDepth``, which ``pdl_rfc`` also passes to
+``pdl_bsch`` as its StageDepth and PoolDepth. The threshold resets to zero,
+so no false configuration error is raised while the stages fill after reset.
+The interface specification gives the resulting delays as seen over APB.
 
 Bank scheduler
 --------------
@@ -193,9 +196,6 @@ Known limits
   reads are bounded only when the writes to their bank stop.
 * A bank whose head read loses its return lane does not issue a later read of
   its queue that is for another lane.
-* The wake threshold counts D = 16 words of run-ahead, which is the packer
-  output queue and eight words in the scheduler. The scheduler can hold up to
-  StageDepth + PoolDepth (20) words for one bank.
 
 Release handshakes
 ------------------

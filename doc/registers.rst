@@ -307,7 +307,9 @@ Configuration registers
      - 15:0
      - RO
      - 22 or 26
-     - Wake threshold in pages as computed by pdl_pwr (``wake_threshold_i``)
+     - Wake threshold in pages as computed by pdl_pwr (``wake_threshold_i``), from
+       WAKE_LATENCY, FILL_RATE and the run-ahead of 28 words by the formula in Pool and
+       chains
 
 .. list-table:: GEOMETRY (0x01C)
    :header-rows: 1

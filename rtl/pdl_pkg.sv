@@ -16,7 +16,6 @@ package pdl_pkg;
     int unsigned MshrsPerBank;
     int unsigned RobDepth;        // reorder buffer entries per port
     int unsigned AwCacheWords;    // address-word cache entries
-    int unsigned WrQueueDepth;    // bsch write queue per bank
     int unsigned RdQueueDepth;    // bsch read queue per bank
     int unsigned PackOutDepth;    // packer output queue, words
   } pdl_cfg_t;
@@ -35,7 +34,6 @@ package pdl_pkg;
       MshrsPerBank: 8,
       RobDepth: 32,
       AwCacheWords: 128,
-      WrQueueDepth: 8,
       RdQueueDepth: 8,
       PackOutDepth: 8
   };
@@ -54,7 +52,6 @@ package pdl_pkg;
       MshrsPerBank: 8,
       RobDepth: 32,
       AwCacheWords: 128,
-      WrQueueDepth: 8,
       RdQueueDepth: 8,
       PackOutDepth: 8
   };
@@ -77,7 +74,6 @@ package pdl_pkg;
       MshrsPerBank: 8,
       RobDepth: 32,
       AwCacheWords: 16,
-      WrQueueDepth: 8,
       RdQueueDepth: 2,
       PackOutDepth: 4
   };
@@ -114,9 +110,14 @@ package pdl_pkg;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
 
-  // Words the packer can run ahead of a bank, used in the wake threshold
+  // BANK SCHEDULER WRITE PATH
+  localparam int unsigned WriteStageDepth = 4;  // write staging, words
+  localparam int unsigned WritePoolDepth = 16;  // write pool for all banks, words
+
+  // Every word in the packer output queue, the staging queue and the write pool can be
+  // for the bank being filled, so the packer can run that far ahead of it.
   function automatic int unsigned run_ahead_words(pdl_cfg_t cfg);
-    return cfg.PackOutDepth + cfg.WrQueueDepth;
+    return cfg.PackOutDepth + WriteStageDepth + WritePoolDepth;
   endfunction
 
   function automatic int unsigned bank_pages(pdl_cfg_t cfg);
@@ -157,13 +158,13 @@ package pdl_pkg;
 
   // Write beat: a 4x4 block, or a commit closing the context's CTU row
   typedef struct packed {
-    logic                                   commit;
-    logic [CtxW-1:0]                        ctx;
-    logic [SlotW-1:0]                       slot;
-    pdl_plane_e                             plane;
-    logic [BlkXW-1:0]                       x;        // block column, ignored for a commit
-    logic [BlkYW-1:0]                       y;        // block row, or CTU row for a commit
-    logic [BlockSamples-1:0][SampleW-1:0]   samples;  // raster order, sample 0 in bits [9:0]
+    logic                                 commit;
+    logic [CtxW-1:0]                      ctx;
+    logic [SlotW-1:0]                     slot;
+    pdl_plane_e                           plane;
+    logic [BlkXW-1:0]                     x;        // block column, ignored for a commit
+    logic [BlkYW-1:0]                     y;        // block row, or CTU row for a commit
+    logic [BlockSamples-1:0][SampleW-1:0] samples;  // raster order, sample 0 in bits [9:0]
   } pdl_wr_beat_t;
 
   typedef struct packed {
@@ -205,15 +206,15 @@ package pdl_pkg;
 
   // Compressed block from pdl_cmp, or a commit passing through
   typedef struct packed {
-    logic                      commit;
-    logic [CtxW-1:0]           ctx;
-    logic [SlotW-1:0]          slot;
-    pdl_plane_e                plane;
-    logic [BlkXW-1:0]          x;
-    logic [BlkYW-1:0]          y;
-    logic [RW-1:0]             r;
-    logic [BlkSizeW-1:0]       size;  // BD + 16 R bits
-    logic [MaxBlockBits-1:0]   bits;  // M then deltas, first bit in bit 0
+    logic                    commit;
+    logic [CtxW-1:0]         ctx;
+    logic [SlotW-1:0]        slot;
+    pdl_plane_e              plane;
+    logic [BlkXW-1:0]        x;
+    logic [BlkYW-1:0]        y;
+    logic [RW-1:0]           r;
+    logic [BlkSizeW-1:0]     size;    // BD + 16 R bits
+    logic [MaxBlockBits-1:0] bits;    // M then deltas, first bit in bit 0
   } pdl_cblk_t;
 
   // Page take from pdl_pack to pdl_pwr
@@ -312,11 +313,11 @@ package pdl_pkg;
 
   // Block location from a pdl_loc lane to its pdl_dcmp lane
   typedef struct packed {
-    logic [MshrIdW-1:0]  id;
-    logic                bd10;
-    logic [RW-1:0]       r;
-    logic [6:0]          first_bit;  // block start within its first word
-    logic [1:0]          words;      // words read for the block, 1 to 3
+    logic [MshrIdW-1:0] id;
+    logic               bd10;
+    logic [RW-1:0]      r;
+    logic [6:0]         first_bit;  // block start within its first word
+    logic [1:0]         words;      // words read for the block, 1 to 3
   } pdl_dcmp_desc_t;
 
   // Decompressed line from a pdl_dcmp lane back to its lookup bank

@@ -208,7 +208,9 @@ module pdl_rfc
       .bwr_t     (pdl_bwr_t),
       .brd_req_t (pdl_brd_req_t),
       .brd_rsp_t (pdl_brd_rsp_t),
-      .bank_req_t(bank_req_t)
+      .bank_req_t(bank_req_t),
+      .StageDepth(WriteStageDepth),
+      .PoolDepth (WritePoolDepth)
   ) u_bsch (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

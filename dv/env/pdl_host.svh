@@ -38,8 +38,11 @@ class pdl_host;
                      value, geometry.width_ctus, geometry.height_ctus, geometry.table_pages, cfg_err));
   endtask
 
+  // Run-ahead D of the wake threshold: PackOutDepth + StageDepth + PoolDepth words
+  static int unsigned run_ahead = 8 + 4 + 16;
+
   function int unsigned threshold(int unsigned wake_latency, int unsigned fill_rate);
-    longint unsigned bits = longint'(wake_latency) * fill_rate + 16 * 128;
+    longint unsigned bits = longint'(wake_latency) * fill_rate + run_ahead * 128;
     return int'((bits + PageBits - 1) / PageBits) + num_ctx + 1;
   endfunction
 

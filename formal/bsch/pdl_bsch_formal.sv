@@ -46,7 +46,6 @@ module pdl_bsch_formal
       MshrsPerBank: 2,
       RobDepth: 2,
       AwCacheWords: 8,
-      WrQueueDepth: 8,
       RdQueueDepth: 2,
       PackOutDepth: 1
   };

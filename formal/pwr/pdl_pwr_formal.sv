@@ -37,7 +37,6 @@ module pdl_pwr_formal
       MshrsPerBank: 8,
       RobDepth: 4,
       AwCacheWords: 8,
-      WrQueueDepth: 1,
       RdQueueDepth: 1,
       PackOutDepth: 1
   };

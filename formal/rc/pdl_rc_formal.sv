@@ -45,7 +45,6 @@ module pdl_rc_formal
       MshrsPerBank: MshrsF,
       RobDepth: RobDepthF,
       AwCacheWords: 8,
-      WrQueueDepth: 1,
       RdQueueDepth: 1,
       PackOutDepth: 1
   };

@@ -1457,7 +1457,7 @@ module tb_pdl_regs;
   // package so that either can be found wrong.
   localparam int unsigned SpecNumCtx = LargeBuild ? 8 : 4;
   localparam int unsigned SpecBankPages = LargeBuild ? 1024 : 128;
-  localparam int unsigned SpecRunAhead = 16;  // D, in words
+  localparam int unsigned SpecRunAhead = 8 + 4 + 16;  // D: PackOutDepth, StageDepth, PoolDepth
   localparam int unsigned SpecChainMax = 8;
   localparam int unsigned SpecThresholdReset = LargeBuild ? 26 : 22;
   localparam int unsigned SpecThresholdEarly = LargeBuild ? 10 : 6;

@@ -108,9 +108,24 @@ These tests are in ``top_tests.list``. Every one runs on both builds except
    * - ``wr_rate``
      - Noisy testsrc2 and then full-range content, 640x368 at CTU 16, one
        picture each from every context, beats offered back to back. The
-       clocks taken are checked against max(N, W) + 2 D from the write
+       clocks taken are checked against max(N, W) + 32 from the write
        port's rate rule, with W taken from the model's layout (see Write port
        rate below).
+   * - ``wr_age_wake_chain``
+     - The banks wake in three times WAKE_LATENCY, and the first bank is
+       given that time before the first beat, so every context writing
+       full-range rows meets a late wake at a later bank of the chain
+       (1920x384 small, 3840x576 10-bit large). The writer resumes by
+       itself, CNT_LATE_WAKES counts at least one late wake for each later
+       bank written within 64 clocks of waking, LATE_WAKE is set and is the
+       first error, and the picture checks.
+   * - ``wr_rowstart_two_commits``
+     - One context writes two one-CTU rows of a 16x512 full-range picture
+       back to back and sends a row start of the first right after the
+       second commit. It is dropped as a write order error with its own
+       fields. The test counts the row starts taken before the trailer of
+       either row reached its bank, so with both commits unreported, and
+       needs at least one.
    * - ``wr_chain_bound``
      - A geometry beyond the build whose chain bound is over 8 banks sets
        CFG_ERR and GEOM_ERR and holds a beat for 2,000 clocks until the
@@ -214,6 +229,18 @@ These tests are in ``pwr_tests.list``.
        crosses the threshold is made, then each takes a page and context 0
        writes at full rate into the next bank, with wakes of 4,096 clocks. No
        wake stall is allowed.
+   * - ``pwr_wake_reads``
+     - both
+     - Every context writes full-range rows of one picture (1920x384 small,
+       3840x1152 10-bit large) with every wake at the longest WAKE_LATENCY
+       that the configuration check accepts at a FILL_RATE of 128 (the
+       register's largest on the large build), while every port reads, with
+       the cache off, committed rows that lie in the chain bank being filled.
+       The chain must reach three banks and each later bank must be read
+       while it fills. No late wake is allowed (CNT_LATE_WAKES,
+       IRQ_STATUS.LATE_WAKE and the monitor). The ``WAKE_READS`` line gives
+       the least number of clocks between a later bank's acknowledge and its
+       first write.
    * - ``pwr_cfg_boundary``
      - both
      - The threshold one page below the first bank's data pages is legal and
@@ -297,6 +324,15 @@ These tests are in ``life_tests.list`` and run on both builds.
    * - ``life_counters``
      - Every counter against the port and bank monitors, with a clear in the
        middle of traffic and one late first page.
+   * - ``life_counter_lag``
+     - Runs of one to three beats, each followed by a read of CNT_WR_BEATS
+       whose setup phase ends 0 to 3 clocks after the last beat, then one
+       beat in each clock from two before to two after the access clock of a
+       CNT_CTRL clear, and a run of seven beats across a clear. The expected
+       counts follow the counter rules of the register map: the events of a
+       clock are in the counter from the end of the next clock, a read
+       returns the value before its setup edge, and a clear keeps only the
+       events after its access clock.
    * - ``life_release_order``
      - Two releases back to back finish in command order, whichever is
        slower.

@@ -350,7 +350,7 @@
 
     // Threshold of exactly the given pages, with FILL_RATE at its largest
     function int unsigned latency_for(int unsigned pages);
-      longint unsigned bits = longint'(pages - NumCtx - 2) * PageBits - 16 * 128 + 1;
+      longint unsigned bits = longint'(pages - NumCtx - 2) * PageBits - pdl_host::run_ahead * 128 + 1;
       return int'((bits + 510) / 511);
     endfunction
 
@@ -1552,7 +1552,7 @@
       stalls = wr.stall_cycles - stalls;
       clocks = beats + stalls;
       busiest = busiest_bank_words(slot);
-      allowed_clocks = (beats > busiest ? beats : busiest) + 2 * 16;
+      allowed_clocks = (beats > busiest ? beats : busiest) + 32;
       $display("WRITE_RATE %s %s: %0d beats in %0d clocks, %.3f beats per clock; the busiest bank takes %0d words, so the banks allow %.3f",
                BuildName, what, beats, clocks, real'(beats) / real'(clocks), busiest,
                real'(beats) / real'(beats > busiest ? beats : busiest));
@@ -1672,6 +1672,382 @@
       host.set_power(wake_latency, 128);
     endtask
 
+    // COUNTER LAG
+
+    // Beats offered from a falling edge, one per clock, with an APB transfer
+    // whose setup phase starts at the falling edge given by setup_at (counted
+    // from the first beat's edge, negative before it). Returns the rising edges
+    // that took the beats and the one that ended the setup phase.
+    task beats_with_transfer(pdl_wr_beat_t beats[$], int setup_at, bit write,
+                             logic [ApbAddrW-1:0] addr, logic [31:0] data,
+                             output longint unsigned taken[$], output longint unsigned setup_edge,
+                             output logic [31:0] rdata);
+      int unsigned next_beat = 0;
+      int clock;
+      bit done = 0;
+      taken.delete();
+      host.apb.lock.get();
+      for (clock = setup_at < 0 ? setup_at : 0; !done || next_beat < beats.size(); clock++) begin
+        if (clock >= 0 && next_beat < beats.size()) begin
+          env.wr_vif.valid = 1;
+          env.wr_vif.beat = beats[next_beat];
+        end
+        if (clock == setup_at) begin
+          host.apb.vif.psel = 1;
+          host.apb.vif.penable = 0;
+          host.apb.vif.pwrite = write;
+          host.apb.vif.paddr = addr;
+          host.apb.vif.pwdata = data;
+          host.apb.vif.pstrb = write ? 4'hF : 4'h0;
+          host.apb.vif.pprot = '0;
+        end
+        if (clock == setup_at + 1) host.apb.vif.penable = 1;
+        @(negedge env.sys.clk_i);
+        if (clock == setup_at) setup_edge = pdl_wr_timing::edge_now();
+        if (env.wr_vif.stall_q) wr.stall_cycles++;
+        if (env.wr_vif.fire_q && next_beat < beats.size() && clock >= 0) begin
+          taken.push_back(pdl_wr_timing::edge_now());
+          wr.accepted++;
+          scoreboard.beat_accepted(beats[next_beat], pdl_ref_model::BeatOk);
+          next_beat++;
+          if (next_beat == beats.size()) wr.idle();
+        end
+        if (host.apb.vif.done_q && clock > setup_at) begin
+          rdata = host.apb.vif.prdata_q;
+          if (host.apb.vif.pslverr_q) pdl_log::error($sformatf("APB 0x%03h: PSLVERR", addr));
+          host.apb.idle();
+          done = 1;
+        end
+      end
+      host.apb.idle();
+      host.apb.lock.put();
+    endtask
+
+    // The next beats of context 0 in slot 4, commits included
+    function void next_beats(int unsigned count, pdl_geometry geometry, pdl_picture image,
+                             ref int unsigned row, ref int unsigned positions[$],
+                             ref pdl_wr_beat_t beats[$]);
+      beats.delete();
+      while (beats.size() < count && row < geometry.height_ctus) begin
+        if (positions.size() == 0) begin
+          beats.push_back(commit_of(0, 4, row));
+          row++;
+          if (row < geometry.height_ctus) geometry.row_positions(row, positions);
+        end else begin
+          beats.push_back(beat_of(0, 4, positions.pop_front(), image));
+        end
+      end
+    endfunction
+
+    // A counter read with its setup phase ending 0 to 3 clocks after the last
+    // beat of a run, and beats in the clocks around a clear
+    task counter_lag_test();
+      pdl_geometry geometry = new(16, 64, 256, Cfg.MaxBitDepth > 8);
+      pdl_picture image;
+      pdl_wr_beat_t beats[$];
+      int unsigned row = 0, positions[$], counted;
+      longint unsigned taken[$], setup_edge, clear_edge;
+      logic [31:0] base_count, value;
+      int offsets[5] = '{-2, -1, 0, 1, 2};
+      int unsigned checked = 0;
+      bring_up(geometry);
+      image = picture("picture", geometry, pdl_picture::ContentImage, "testsrc2");
+      open_slot(4);
+      geometry.row_positions(0, positions);
+
+      // A read right after the last event: events of clock c are in the counter
+      // from edge c + 1, and a read returns the value before its setup edge
+      for (int lag = 0; lag < 4; lag++) begin
+        for (int unsigned run = 1; run <= 3; run++) begin
+          env.wait_cycles(40);
+          host.counter(RegCntWrBeats, base_count);
+          next_beats(run, geometry, image, row, positions, beats);
+          beats_with_transfer(beats, int'(run) - 1 + lag, 0, RegCntWrBeats, 0, taken, setup_edge,
+                              value);
+          counted = 0;
+          foreach (taken[i]) if (taken[i] + 2 <= setup_edge) counted++;
+          checked++;
+          if (taken.size() != run || taken[$] != taken[0] + run - 1)
+            pdl_log::error($sformatf("stimulus: %0d beats taken at edges %p", run, taken));
+          if (value != base_count + counted)
+            pdl_log::error($sformatf(
+                           "CNT_WR_BEATS %0d read with its setup ending %0d clocks after the last of %0d beats, expected %0d",
+                           value, setup_edge - taken[$], run, base_count + counted));
+        end
+      end
+
+      // Beats in the clocks around a clear, and a run across it: only beats of
+      // the clocks after the clear's access clock count
+      foreach (offsets[k]) begin
+        env.wait_cycles(40);
+        next_beats(1, geometry, image, row, positions, beats);
+        beats_with_transfer(beats, -offsets[k] - 1, 1, RegCntCtrl, 1, taken, setup_edge, value);
+        clear_edge = setup_edge + 1;
+        past_edge();
+        counts.clear();
+        bank_writes_base = 0;
+        foreach (env.banks[b]) bank_writes_base += env.banks[b].writes_total;
+        counted = taken[0] > clear_edge ? 1 : 0;
+        wr.accepted = counted;
+        env.wait_cycles(4);
+        host.counter(RegCntWrBeats, value);
+        checked++;
+        if (value != counted)
+          pdl_log::error($sformatf("CNT_WR_BEATS %0d for a beat %0d clocks from the clear's edge, expected %0d",
+                                   value, int'(taken[0]) - int'(clear_edge), counted));
+      end
+      env.wait_cycles(40);
+      next_beats(7, geometry, image, row, positions, beats);
+      beats_with_transfer(beats, 2, 1, RegCntCtrl, 1, taken, setup_edge, value);
+      clear_edge = setup_edge + 1;
+      past_edge();
+      bank_writes_base = 0;
+      foreach (env.banks[b]) bank_writes_base += env.banks[b].writes_total;
+      counted = 0;
+      foreach (taken[i]) if (taken[i] > clear_edge) counted++;
+      wr.accepted = counted;
+      env.wait_cycles(4);
+      host.counter(RegCntWrBeats, value);
+      checked++;
+      if (value != counted || counted != 3)
+        pdl_log::error($sformatf("CNT_WR_BEATS %0d after a clear inside a run of 7 beats, expected %0d (3)",
+                                 value, counted));
+      pdl_log::info($sformatf("%0d counter reads checked against the one-clock lag", checked));
+
+      // The rest of the picture, then the usual checks
+      forever begin
+        next_beats(1, geometry, image, row, positions, beats);
+        if (beats.size() == 0) break;
+        wr.send(beats[0], pdl_ref_model::BeatOk);
+      end
+      check_all();
+      release_all();
+    endtask
+
+    // WAKE THRESHOLD UNDER READS
+
+    // Committed rows of the slot whose data lies in the chain bank being filled,
+    // read by every port with the cache off
+    task feed_filling_bank(int unsigned slot, pdl_geometry geometry);
+      int unsigned chains[$], addrs[$], candidates[$], last;
+      while (feeding) begin
+        candidates.delete();
+        for (int unsigned r = 0; r < geometry.height_ctus; r++) begin
+          if (!model.row_committed(slot, r)) continue;
+          model.row_words(slot, r, chains, addrs);
+          last = 0;
+          foreach (chains[i]) if (chains[i] > last) last = chains[i];
+          if (last == model.current_chain[slot]) candidates.push_back(r);
+        end
+        if (candidates.size() != 0)
+          for (int p = 0; p < int'(NumPorts); p++)
+            while (rd.pending[p].size() < 48)
+              rd.add(p, block_in_row(slot, candidates[$urandom_range(candidates.size() - 1, 0)]));
+        env.wait_cycles(32);
+      end
+    endtask
+
+    // Every context writes full-range rows into a picture whose later chain
+    // banks wake at the longest wake latency the configuration check accepts,
+    // while every port reads rows of the bank being filled
+    task wake_reads_test();
+      bit large_build = BuildName == "large";
+      pdl_geometry geometry = new(16, large_build ? 3840 : 1920, large_build ? 1152 : 384,
+                                  large_build);
+      pdl_picture image;
+      pdl_slot_view view;
+      int unsigned rows[$], contexts[$], bank, threshold_pages, reads_before[int unsigned];
+      int unsigned latency = 65535;
+      logic [31:0] value, status;
+      longint signed slack, least = -1;
+
+      // Longest latency at the reset fill rate whose threshold leaves a data page
+      while (host.threshold(latency, 128) + geometry.table_pages >= bank_pages(Cfg)) latency--;
+      threshold_pages = host.threshold(latency, 128);
+      wake_latency = latency;
+      fixed_wake(latency);
+      start_monitor();
+      start_reads(geometry);
+      monitor.clear_counts();
+      pdl_log::info($sformatf("wake latency %0d clocks, threshold %0d pages, %0d table pages",
+                              latency, threshold_pages, geometry.table_pages));
+      image = picture("picture", geometry, pdl_picture::ContentFull);
+      open_slot(3);
+      host.apb.write(RegCtrl, 0);
+      rd.rsp_ready_percent = 100;
+      foreach (env.banks[b]) reads_before[b] = env.banks[b].reads;
+      feeding = 1;
+      fork
+        feed_filling_bank(3, geometry);
+      join_none
+      all_rows(geometry, rows);
+      all_contexts(contexts);
+      assign_rows(3, geometry, image, contexts, rows, 0);
+      wr.gap_percent = 0;
+      wr.run();
+      feeding = 0;
+      drain(400_000);
+      check_all();
+
+      // Stimulus: the chain reached its third bank, and every later bank was read
+      // while it filled
+      host.read_slot(3, view);
+      if (view.chain_len < 3)
+        pdl_log::error($sformatf("stimulus: chain of %0d banks, the test needs three", view.chain_len));
+      for (int e = 1; e < int'(view.chain_len); e++) begin
+        bank = view.bank[e];
+        if (env.banks[bank].power_cycles.size() == 0) continue;
+        slack = longint'(env.banks[bank].power_cycles[$].first_write) -
+            longint'(env.banks[bank].power_cycles[$].ack_rise);
+        if (env.banks[bank].power_cycles[$].first_write != 0 && (least < 0 || slack < least))
+          least = slack;
+        pdl_log::info($sformatf("chain bank %0d (bank %0d): awake %0d clocks before its first write, %0d reads",
+                                e, bank, slack, env.banks[bank].reads - reads_before[bank]));
+        if (e + 1 < int'(view.chain_len) && env.banks[bank].reads == reads_before[bank])
+          pdl_log::error($sformatf("stimulus: chain bank %0d was not read while it filled", e));
+      end
+
+      late_wakes(value);
+      host.irq_status(status);
+      pdl_log::info($sformatf("WAKE_READS %s: latency %0d, threshold %0d pages, CNT_LATE_WAKES %0d, IRQ LATE_WAKE %0b, wake stalls %0d, least margin %0d clocks",
+                              BuildName, latency, threshold_pages, value, status[IrqLateWake],
+                              monitor.wake_stalls, least));
+      if (value != 0 || status[IrqLateWake] || monitor.wake_stalls != 0)
+        pdl_log::error("a later chain bank woke late at a wake latency the configuration accepts");
+      close_reads(0);
+      release_all();
+      wake_latency = 4096;
+      host.set_power(wake_latency, 128);
+    endtask
+
+    // LATE WAKE OF A LATER CHAIN BANK
+
+    // The banks wake three times slower than WAKE_LATENCY says, and the first
+    // bank is given that time, so the first late wake is at a later bank
+    task age_wake_chain_test();
+      bit large_build = BuildName == "large";
+      pdl_geometry geometry = new(16, large_build ? 3840 : 1920, large_build ? 576 : 384,
+                                  large_build);
+      pdl_picture image;
+      pdl_slot_view view;
+      int unsigned rows[$], contexts[$], late_banks = 0;
+      logic [31:0] value, status, info;
+      longint unsigned first_beat_cycle;
+      start_monitor();
+      start_reads(geometry);
+      image = picture("picture", geometry, pdl_picture::ContentFull);
+      fixed_wake(3 * wake_latency);
+      irq_allowed[IrqLateWake] = 1;
+      irq_required[IrqLateWake] = 1;
+      open_slot(5, 0);
+      env.wait_cycles(3 * wake_latency + 16);
+      first_beat_cycle = pdl_log::cycle;
+      all_rows(geometry, rows);
+      all_contexts(contexts);
+      assign_rows(5, geometry, image, contexts, rows, 1);
+      wr.gap_percent = 0;
+      wr.run();
+      check_all();
+
+      // Every later bank was asked for at the threshold and woke after the writer
+      // had reached it
+      host.read_slot(5, view);
+      if (view.chain_len < 2)
+        pdl_log::error($sformatf("stimulus: chain of %0d banks", view.chain_len));
+      if (env.banks[view.bank[0]].power_cycles[$].ack_rise > first_beat_cycle)
+        pdl_log::error("stimulus: the first bank was not awake before the first beat");
+      for (int e = 1; e < int'(view.chain_len); e++) begin
+        pdl_bank_model bank = env.banks[view.bank[e]];
+        if (bank.power_cycles[$].first_write != 0 &&
+            bank.power_cycles[$].first_write < bank.power_cycles[$].ack_rise + 64)
+          late_banks++;
+      end
+      late_wakes(value);
+      host.irq_status(status);
+      host.apb.read(RegErrInfo, info);
+      pdl_log::info($sformatf("%0d chain banks, %0d written within 64 clocks of waking, CNT_LATE_WAKES %0d, wake stalls %0d",
+                              view.chain_len, late_banks, value, monitor.wake_stalls));
+      if (late_banks == 0) pdl_log::error("stimulus: no later bank was written as soon as it woke");
+      if (value < late_banks)
+        pdl_log::error($sformatf("CNT_LATE_WAKES %0d for %0d late chain banks", value, late_banks));
+      if (!status[IrqLateWake]) pdl_log::error("IRQ_STATUS.LATE_WAKE clear after a late wake");
+      if (info[3:0] != 4'(IrqLateWake + 1) || info[11:8] != 0)
+        pdl_log::error($sformatf("ERR_INFO 0x%08h, expected the late wake", info));
+      if (monitor.wake_stalls == 0) pdl_log::error("the writer did not wait for a later bank");
+      host.clear_irq(32'(1) << IrqLateWake);
+      irq_required[IrqLateWake] = 0;
+      close_reads(0);
+      release_all();
+    endtask
+
+    // ROW START WITH TWO COMMITS UNREPORTED
+
+    // One context writes two one-CTU rows back to back and starts the first of
+    // them again. Reads of the committed rows keep the bank busy, so the
+    // context's words queue up. A trailer is written before its row is
+    // reported, so a row start taken while neither trailer has reached the
+    // bank meets two unreported commits.
+    task rowstart_two_commits_test();
+      pdl_geometry geometry = new(16, 8, 512, Cfg.MaxBitDepth > 8);
+      pdl_picture image;
+      pdl_slot_view view;
+      int unsigned first_positions[$], second_positions[$], ctx, first, second, both = 0;
+      longint unsigned start_edge, commit_edge, first_at, second_at;
+      bit first_written, second_written;
+      start_reads(geometry);
+      image = picture("picture", geometry, pdl_picture::ContentFull);
+      open_slot(6);
+      host.read_slot(6, view);
+      host.apb.write(RegCtrl, 0);
+      rd.rsp_ready_percent = 100;
+      feeding = 1;
+      fork
+        feed_filling_bank(6, geometry);
+      join_none
+      for (int unsigned pair = 0; pair < geometry.height_ctus / 2; pair++) begin
+        ctx = pair % NumCtx;
+        first = 2 * pair;
+        second = 2 * pair + 1;
+        geometry.row_positions(first, first_positions);
+        geometry.row_positions(second, second_positions);
+        foreach (first_positions[i])
+          wr.send(beat_of(ctx, 6, first_positions[i], image), pdl_ref_model::BeatOk);
+        wr.send(commit_of(ctx, 6, first), pdl_ref_model::BeatOk);
+        commit_edge = timing.accept_edges[$];
+        foreach (second_positions[i])
+          wr.send(beat_of(ctx, 6, second_positions[i], image), pdl_ref_model::BeatOk);
+        wr.send(commit_of(ctx, 6, second), pdl_ref_model::BeatOk);
+        wr.send(beat_of(ctx, 6, first_positions[0], image), pdl_ref_model::BeatOrderErr);
+        start_edge = timing.accept_edges[$];
+        expect_record(IrqWrOrderErr, 1, 6, ctx, PlaneY, 0, first * geometry.ctu / 4,
+                      $sformatf("row start of row %0d behind the commit of row %0d", first, second));
+        forget_errors();
+
+        first_written = timing.written(view.bank[0], first * geometry.row_words +
+                                       geometry.row_words - 1, first_at);
+        second_written = timing.written(view.bank[0], second * geometry.row_words +
+                                        geometry.row_words - 1, second_at);
+        if (!first_written || !second_written)
+          pdl_log::error($sformatf("trailers of rows %0d and %0d not written", first, second));
+        else if (first_at > start_edge && second_at > start_edge) both++;
+        pdl_log::info($sformatf("rows %0d and %0d: row start %0d clocks after the first commit, trailers %0d and %0d clocks after it",
+                                first, second, start_edge - commit_edge,
+                                longint'(first_at) - longint'(commit_edge),
+                                longint'(second_at) - longint'(commit_edge)));
+        env.wait_cycles($urandom_range(60, 20));
+      end
+      feeding = 0;
+      pdl_log::info($sformatf("%0d of %0d row starts were taken with both commits of their context unreported",
+                              both, geometry.height_ctus / 2));
+      if (both == 0) pdl_log::error("stimulus: no row start met two unreported commits");
+      scoreboard.wait_watermark(6, drain_timeout);
+      add_reads(6, geometry, 100 * NumPorts);
+      drain(100_000);
+      check_all();
+      close_reads(0);
+      release_all();
+    endtask
+
     virtual task run();
       fork
         counts.run();
@@ -1681,7 +2057,7 @@
       coverage.run(env);
 `endif
       case (env.test_name)
-        "wr_age_reads", "wr_age_wake", "wr_commit_bound": begin
+        "wr_age_reads", "wr_age_wake", "wr_commit_bound", "wr_rowstart_two_commits": begin
           fork
             timing.run();
           join_none
@@ -1703,6 +2079,10 @@
         "wr_commit_bound": commit_bound_test();
         "wr_rate": rate_test();
         "wr_chain_bound": chain_bound_test();
+        "life_counter_lag": counter_lag_test();
+        "pwr_wake_reads": wake_reads_test();
+        "wr_age_wake_chain": age_wake_chain_test();
+        "wr_rowstart_two_commits": rowstart_two_commits_test();
         default: super.run();
       endcase
     endtask

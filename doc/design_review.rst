@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second reading of the plan against the requirements added DR13 to
 DR18, and DR19 reviews the install buffer added to the cache later. A
-reading of the landed RTL added DR20 to DR26. Each row names the test or run
-that covers it.
+reading of the landed RTL added DR20 to DR26. DR28 comes from a weakness of
+the known-issues list, the run-ahead term of the wake threshold. Each row
+names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -147,3 +148,8 @@ that covers it.
      - medium
      - A one-beat skid register in front of the compressor, so the ready comes from flops. The rate stays one beat per clock.
      - every write test on both builds; ``wr_rate``
+   * - DR28
+     - The wake threshold counts D = 16 words of run-ahead, the packer output queue and eight words of the scheduler. The scheduler's staging queue (4 words) and write pool (16 words) can hold 20 words for the bank being filled, so the packer can be 28 words ahead of it and reach the next bank 12 clocks earlier than the threshold allows for.
+     - low
+     - D is the largest number of words that can wait for one bank between the packer and the bank port, PackOutDepth + StageDepth + PoolDepth = 28. ``run_ahead_words`` in ``pdl_pkg`` computes it from the constants that ``pdl_rfc`` passes to ``pdl_bsch``, and the threshold and the configuration check share it. The reset values of WAKE_THRESHOLD do not change.
+     - top-level ``pwr_wake_reads`` on both builds (passes with D = 16 as well, see the known-issues list); the register bench's threshold and CFG_ERR checks at 191 wake settings

@@ -62,15 +62,26 @@ Weaknesses
 * pdl_bsch: a bank whose head read loses its return lane does not issue a
   later read of its queue for another lane. It issues a write in that clock
   when it has one.
-* pdl_bsch: the wake threshold counts D = 16 words of run-ahead, while the
-  scheduler's staging queue and write pool can hold up to 20 words for one
-  bank on top of the packer's output queue. A wake can then be late by the
-  time those extra words take, which stalls the writer and counts a late wake.
-  No data is lost.
 * pdl_loc: each lane is in order, so a table miss at its head holds back later
   hits, and a lane issues one word read per clock, so two-word blocks run at
   half a block per clock per lane.
 * pdl_pwr: an unused bank taken ahead is powered down for one slot at a time.
+* pdl_pwr: the wake threshold turns the fill rate in bits into pages. A
+  context that moves to another picture abandons the rest of its open page,
+  and its next row start in the first picture takes a fresh page. Contexts
+  that write two pictures row by row in turn can therefore use the pages of a
+  bank faster than FILL_RATE gives, by up to one page per row start, and with
+  short rows a wake can be late at a setting the configuration check accepts.
+  This follows from the page rules and the threshold formula. No test
+  reproduces it.
+* ``pwr_wake_reads`` does not show the late wake that the run-ahead of 16
+  words allowed for (DR28). It was run once on the small build (seed 3113) of
+  a copy of the tree with D = 16 in the RTL and in the testbench, and passed
+  there as well: the least time from a later bank's acknowledge to its first
+  write was 2,214 clocks, against 2,346 with D = 28. The reads of the filling
+  bank slow its writes, and the NumCtx + 1 pages of the threshold leave more
+  margin than the 12 words that were missing. The large build was not tried
+  with D = 16.
 * pdl_pwr: on both builds the chain-bound part of the configuration check is
   reached only by a geometry beyond the build, which also sets GEOM_ERR, so no
   test shows it alone. The register bench checks when that part clears. No test holds four pictures at the chain bound with a
@@ -96,20 +107,11 @@ Weaknesses
   rule "ready only in the clock the bank grants" needs. It uses the input and
   output delay budgets of the block's ports, 600 ps each, and meets them
   before placement with the margin given in the synthesis notes.
-* No test checks the one-clock lag of the counters or an event in the clock
-  before a clear. The register unit test reads counters only after its
-  increments stop, and the top-level tests compare counters after traffic
-  drains (``life_counters`` clears in mid-traffic and passes on both builds).
 * The register bench's settling checks connect pdl_pwr to pdl_regs by port
   name, so they do not cover the wiring between the two in pdl_rfc.
-* ``wr_commit_rowstart`` starts a row right after its own commit, so a context
-  holds at most one unreported commit. A row start for an older row while two
-  commits of the context are unreported is not reached at the top level.
 * ``wr_commit_bound`` holds the write port in only 32 of 23,116 clocks on the
   small build (8,122 of 47,754 on the large), so the busy bank's writes fill
   the scheduler's write pool only briefly.
-* ``wr_age_wake`` covers a late wake of a picture's first bank, not of a later
-  bank of its chain.
 * On the reduced build ``pdl_rfc_layout``, ``wr_age_reads`` (seed 1116) fails
   its own stimulus check, because one lookup bank cannot keep a bank busy in
   90% of the clocks. ``rd_dr16``, ``life_dr3`` and ``life_errors`` write with

@@ -236,8 +236,8 @@ These tests are in ``pwr_tests.list``.
        that the configuration check accepts at a FILL_RATE of 128 (the
        register's largest on the large build), while every port reads, with
        the cache off, committed rows that lie in the chain bank being filled.
-       The chain must reach three banks and each later bank must be read
-       while it fills. No late wake is allowed (CNT_LATE_WAKES,
+       The chain must reach three banks, and every later bank but the last
+       must be read while it fills. No late wake is allowed (CNT_LATE_WAKES,
        IRQ_STATUS.LATE_WAKE and the monitor). The ``WAKE_READS`` line gives
        the least number of clocks between a later bank's acknowledge and its
        first write.

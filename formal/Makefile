@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 # POWER MANAGER
 PWR_TASKS = prove cover
 
-.PHONY: all open pwr rc rc-open bsch bsch-open rc-sim bsch-sim clean
+.PHONY: all open pwr rc rc-open bsch bsch-open rc-sim bsch-sim bsch-sim-one clean
 
 # The proofs that decide in a few minutes, the longest first. The others are in open.
 all: pwr bsch rc
@@ -63,7 +63,7 @@ BSCH_TB  = bsch/pdl_bsch_formal.sv bsch/tb_pdl_bsch_formal.sv
 BSCH_TASKS = safe_pool bound_wr safe_wr safe_rd cover
 BSCH_OPEN  = bound_rd
 
-bsch: $(addprefix bsch-,$(BSCH_TASKS)) bsch-sim
+bsch: $(addprefix bsch-,$(BSCH_TASKS)) bsch-sim bsch-sim-one
 
 bsch-open: $(addprefix bsch-,$(BSCH_OPEN))
 
@@ -83,8 +83,26 @@ bsch-sim: $(BUILD_DIR)/bsch_sim/Vtb_pdl_bsch_formal
 	  grep -q '^PASS tb_pdl_bsch_formal' $(BUILD_DIR)/bsch_sim.log || { tail -20 $(BUILD_DIR)/bsch_sim.log; exit 1; }
 	grep '^PASS' $(BUILD_DIR)/bsch_sim.log
 
+# The same harness with one write context, which gives the write pool a
+# zero-width context index, and an age limit of 2, so that staged words reach
+# the pool already old. The run fails unless that happens.
+$(BUILD_DIR)/bsch_sim_one/Vtb_pdl_bsch_formal: $(BSCH_RTL) $(BSCH_TB)
+	mkdir -p $(BUILD_DIR)/bsch_sim_one
+	$(VERILATOR) --binary --timing --assert -j 1 --timescale 1ns/1ps \
+	  -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND --x-initial unique --x-assign unique -CFLAGS -O1 \
+	  -GNumCtx=1 -GAgeLimit=2 \
+	  --top-module tb_pdl_bsch_formal --Mdir $(BUILD_DIR)/bsch_sim_one $(BSCH_RTL) $(BSCH_TB) \
+	  > $(BUILD_DIR)/bsch_sim_one.build.log 2>&1 || { tail -40 $(BUILD_DIR)/bsch_sim_one.build.log; exit 1; }
+
+bsch-sim-one: $(BUILD_DIR)/bsch_sim_one/Vtb_pdl_bsch_formal
+	$< +verilator+seed+7202 +verilator+rand+reset+2 +cycles=100000 +require_staged_old \
+	  > $(BUILD_DIR)/bsch_sim_one.log 2>&1; \
+	  grep -q '^PASS tb_pdl_bsch_formal' $(BUILD_DIR)/bsch_sim_one.log || { tail -20 $(BUILD_DIR)/bsch_sim_one.log; exit 1; }
+	grep '^PASS' $(BUILD_DIR)/bsch_sim_one.log
+
 clean:
 	rm -rf $(addprefix $(BUILD_DIR)/rc_,$(RC_TASKS) $(RC_OPEN)) $(BUILD_DIR)/rc_sim \
 	  $(BUILD_DIR)/rc_sim.build.log $(BUILD_DIR)/rc_sim.log \
 	  $(addprefix $(BUILD_DIR)/bsch_,$(BSCH_TASKS) $(BSCH_OPEN)) $(BUILD_DIR)/bsch_sim \
-	  $(BUILD_DIR)/bsch_sim.build.log $(BUILD_DIR)/bsch_sim.log
+	  $(BUILD_DIR)/bsch_sim.build.log $(BUILD_DIR)/bsch_sim.log $(BUILD_DIR)/bsch_sim_one \
+	  $(BUILD_DIR)/bsch_sim_one.build.log $(BUILD_DIR)/bsch_sim_one.log

@@ -10,6 +10,7 @@ module pdl_bsch
     parameter int unsigned StageDepth = 4,  // accepted writes ahead of the pool
     parameter int unsigned PoolDepth = 16,  // writes waiting for their banks
     parameter int unsigned AgeLimit = 64,  // clocks from acceptance
+    parameter int unsigned RdAgeLimit = 16,  // clocks from acceptance, for reads
     parameter int unsigned DrainMark = 6,  // bank writes first from here
     parameter int unsigned LowMark = 2,  // back to reads first at or below
     localparam int unsigned NumRdLanes = 2 * Cfg.NumLookupBanks,
@@ -53,6 +54,7 @@ module pdl_bsch
   localparam int unsigned LaneW = $clog2(NumRdLanes);
   localparam int unsigned BankIdxW = $clog2(Cfg.NumBanks);
   localparam int unsigned AgeW = $clog2(AgeLimit + 1);
+  localparam int unsigned RdAgeW = $clog2(RdAgeLimit + 1);
   localparam int unsigned StagePtrW = $clog2(StageDepth);
   localparam int unsigned StageCountW = $clog2(StageDepth + 1);
   localparam int unsigned PendingW = $clog2(StageDepth + PoolDepth + 2);
@@ -135,14 +137,16 @@ module pdl_bsch
   end
 
   // READ LANE SKIDS
-  brd_req_t [NumRdLanes-1:0][1:0] skid_q;
-  logic     [NumRdLanes-1:0][1:0] skid_valid_q;
-  logic     [NumRdLanes-1:0]      skid_wr_q;
-  logic     [NumRdLanes-1:0]      skid_rd_q;
-  logic     [NumRdLanes-1:0]      skid_pop;
-  logic     [NumRdLanes-1:0]      rd_accept;
-  brd_req_t [NumRdLanes-1:0]      lane_head;
-  logic     [NumRdLanes-1:0]      lane_head_valid;
+  brd_req_t [NumRdLanes-1:0][       1:0]             skid_q;
+  logic     [NumRdLanes-1:0][       1:0][RdAgeW-1:0] skid_age_q;
+  logic     [NumRdLanes-1:0][RdAgeW-1:0]             lane_age;
+  logic     [NumRdLanes-1:0][       1:0]             skid_valid_q;
+  logic     [NumRdLanes-1:0]                         skid_wr_q;
+  logic     [NumRdLanes-1:0]                         skid_rd_q;
+  logic     [NumRdLanes-1:0]                         skid_pop;
+  logic     [NumRdLanes-1:0]                         rd_accept;
+  brd_req_t [NumRdLanes-1:0]                         lane_head;
+  logic     [NumRdLanes-1:0]                         lane_head_valid;
 
   always_comb begin
     for (int l = 0; l < NumRdLanes; l++) begin
@@ -150,6 +154,7 @@ module pdl_bsch
       rd_accept[l]       = rd_valid_i[l] && rd_ready_o[l];
       lane_head[l]       = skid_q[l][skid_rd_q[l]];
       lane_head_valid[l] = skid_valid_q[l][skid_rd_q[l]];
+      lane_age[l]        = skid_age_q[l][skid_rd_q[l]];
     end
   end
 
@@ -172,10 +177,17 @@ module pdl_bsch
     end
   end
 
+  // Read ages count from acceptance and saturate at the limit, as the writes' do
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < NumRdLanes; l++) begin
+      for (int e = 0; e < 2; e++) begin
+        if (skid_age_q[l][e] != RdAgeW'(RdAgeLimit)) begin
+          skid_age_q[l][e] <= skid_age_q[l][e] + 1'b1;
+        end
+      end
       if (rd_accept[l]) begin
-        skid_q[l][skid_wr_q[l]] <= rd_i[l];
+        skid_q[l][skid_wr_q[l]]     <= rd_i[l];
+        skid_age_q[l][skid_wr_q[l]] <= '0;
       end
     end
   end
@@ -187,6 +199,7 @@ module pdl_bsch
   logic [  NumRdLanes-1:0][  ReadTagW-1:0] lane_tag;
   logic [Cfg.NumBanks-1:0]                 bank_rd_want;
   logic [Cfg.NumBanks-1:0][     LaneW-1:0] bank_rd_lane;
+  logic [Cfg.NumBanks-1:0]                 bank_rd_old;
   logic [Cfg.NumBanks-1:0]                 bank_rd_grant;
   logic [Cfg.NumBanks-1:0]                 bank_wr_grant;
   logic [Cfg.NumBanks-1:0]                 acc_en;
@@ -212,7 +225,8 @@ module pdl_bsch
   for (genvar b = 0; b < Cfg.NumBanks; b++) begin : g_bank
     pdl_bsch_bank #(
         .Cfg       (Cfg),
-        .NumRdLanes(NumRdLanes)
+        .NumRdLanes(NumRdLanes),
+        .RdAgeLimit(RdAgeLimit)
     ) u_bank (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -220,9 +234,11 @@ module pdl_bsch
         .rd_lane_valid_i(bank_lane_valid[b]),
         .rd_lane_addr_i (lane_addr),
         .rd_lane_tag_i  (lane_tag),
+        .rd_lane_age_i  (lane_age),
         .rd_lane_grant_o(bank_lane_grant[b]),
         .rd_want_o      (bank_rd_want[b]),
         .rd_lane_o      (bank_rd_lane[b]),
+        .rd_old_o       (bank_rd_old[b]),
         .rd_grant_i     (bank_rd_grant[b]),
         .wr_grant_i     (bank_wr_grant[b]),
         .wr_addr_i      (issue_addr),
@@ -235,12 +251,76 @@ module pdl_bsch
     );
   end
 
+  // READ TURNS
+  // A bank with an old read in its queue or at the head of a lane skid gets
+  // turns on the return lane of its head read, one bank per lane and clock,
+  // so that a full queue also drains for an old read outside it. Turns are
+  // chosen a clock ahead from
+  // registered state. A turn read goes first on its lane, and the pool leaves
+  // that bank's writes alone in that clock. A bank that has a turn gets none
+  // in the next clock, so old reads and urgent writes of one bank alternate.
+  logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_want;
+  logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] turn_q;  // turn for the next clock, per lane
+  logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] turn_valid;  // turn whose bank asks for that lane
+  logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] turn_cand;
+  logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] turn_grant;
+  logic [  NumRdLanes-1:0]                   lane_turn;
+  logic [Cfg.NumBanks-1:0]                   bank_turn;
+  logic [Cfg.NumBanks-1:0]                   bank_old;  // old read queued or at a lane head
+
+  always_comb begin
+    bank_turn = '0;
+    for (int l = 0; l < NumRdLanes; l++) begin
+      for (int b = 0; b < Cfg.NumBanks; b++) begin
+        lane_want[l][b]  = bank_rd_want[b] && (bank_rd_lane[b] == LaneW'(l));
+        turn_valid[l][b] = turn_q[l][b] && lane_want[l][b];
+      end
+      lane_turn[l] = |turn_valid[l];
+      bank_turn    = bank_turn | turn_valid[l];
+    end
+    for (int b = 0; b < Cfg.NumBanks; b++) begin
+      bank_old[b] = bank_rd_old[b];
+      for (int l = 0; l < NumRdLanes; l++) begin
+        bank_old[b] = bank_old[b]
+            || (bank_lane_valid[b][l] && (lane_age[l] == RdAgeW'(RdAgeLimit)));
+      end
+    end
+    for (int l = 0; l < NumRdLanes; l++) begin
+      turn_cand[l] = lane_want[l] & bank_old & ~bank_turn;
+    end
+  end
+
+  for (genvar l = 0; l < NumRdLanes; l++) begin : g_turn_arb
+    /* verilator lint_off PINCONNECTEMPTY */
+    pdl_bsch_arb #(
+        .Num(Cfg.NumBanks)
+    ) u_arb (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (turn_cand[l]),
+        .grant_o      (turn_grant[l]),
+        .trial_req_i  ('0),
+        .trial_grant_o()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= '0;
+    end else begin
+      turn_q <= turn_grant;
+    end
+  end
+
   // READ ISSUE AT NORMAL PRIORITY, ONE BANK PER RETURN LANE
   // A bank with urgent writes asks for its lane only at low priority, so that
   // it still reads when its write loses the pool's choice. Each lane arbiter
   // also grants the requests without that mask on trial, for the pool.
-  logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_want;
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_req;
+  logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_trial_req;
+  logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_normal_grant;
+  logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_normal_trial;
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_grant;
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_trial_grant;
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_low_req;
@@ -255,10 +335,10 @@ module pdl_bsch
 
   always_comb begin
     for (int l = 0; l < NumRdLanes; l++) begin
-      for (int b = 0; b < Cfg.NumBanks; b++) begin
-        lane_want[l][b] = bank_rd_want[b] && (bank_rd_lane[b] == LaneW'(l));
-        lane_req[l][b]  = lane_want[l][b] && !bank_urgent[b];
-      end
+      lane_req[l]         = lane_want[l] & ~bank_urgent & {Cfg.NumBanks{!lane_turn[l]}};
+      lane_trial_req[l]   = lane_want[l] & {Cfg.NumBanks{!lane_turn[l]}};
+      lane_grant[l]       = lane_normal_grant[l] | turn_valid[l];
+      lane_trial_grant[l] = lane_normal_trial[l] | turn_valid[l];
     end
     for (int b = 0; b < Cfg.NumBanks; b++) begin
       for (int l = 0; l < NumRdLanes; l++) begin
@@ -277,9 +357,9 @@ module pdl_bsch
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .req_i        (lane_req[l]),
-        .grant_o      (lane_grant[l]),
-        .trial_req_i  (lane_want[l]),
-        .trial_grant_o(lane_trial_grant[l])
+        .grant_o      (lane_normal_grant[l]),
+        .trial_req_i  (lane_trial_req[l]),
+        .trial_grant_o(lane_normal_trial[l])
     );
   end
 
@@ -309,6 +389,7 @@ module pdl_bsch
       .commit_pending_i   (commit_pending_i),
       .bank_on_i          (bank_on_i),
       .rd_taken_i         (bank_trial_taken),
+      .rd_turn_i          (bank_turn),
       .bank_urgent_o      (bank_urgent),
       .bank_urgent_grant_o(bank_urgent_grant),
       .bank_held_o        (bank_pool_held),
@@ -332,8 +413,8 @@ module pdl_bsch
   always_comb begin
     for (int l = 0; l < NumRdLanes; l++) begin
       for (int b = 0; b < Cfg.NumBanks; b++) begin
-        lane_low_req[l][b] = bank_rd_want[b] && (bank_rd_lane[b] == LaneW'(l)) && bank_urgent[b]
-            && !bank_urgent_grant[b] && (lane_req[l] == '0);
+        lane_low_req[l][b] = lane_want[l][b] && bank_urgent[b] && !bank_urgent_grant[b]
+            && (lane_req[l] == '0) && !lane_turn[l];
       end
     end
     for (int b = 0; b < Cfg.NumBanks; b++) begin
@@ -502,6 +583,7 @@ module pdl_bsch
   logic [NumRdLanes-1:0] lane_drained;
   logic [NumRdLanes-1:0] lane_one_grant;
   logic [StageDepth-1:0] stage_age_ok;
+  logic [NumRdLanes-1:0] turn_one;
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
@@ -515,6 +597,7 @@ module pdl_bsch
       rsp_requested[l]  = !rsp_valid_o[l] || (outstanding_q[l] != '0);
       lane_drained[l]   = (outstanding_q[l] == '0);
       lane_one_grant[l] = $onehot0(lane_grant[l] | lane_low_grant[l]);
+      turn_one[l]       = $onehot0(turn_q[l]);
     end
     for (int e = 0; e < StageDepth; e++) begin
       stage_age_ok[e] = !stage_valid_q[e] || (stage_q[e].age <= AgeW'(AgeLimit));
@@ -550,7 +633,15 @@ module pdl_bsch
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(acc_en & acc_we));
   a_trial_grant_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((bank_urgent & bank_on_i) == '0) |-> (lane_trial_grant == lane_grant));
+      ((bank_urgent & bank_on_i & ~bank_turn) == '0) |-> (lane_trial_grant == lane_grant));
+  a_turn_one_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &turn_one);
+  a_turn_read_issues :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_turn & ~bank_rd_grant) == '0);
+  a_turn_no_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_turn & bank_wr_grant) == '0);
+  a_turn_alternates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ($past(bank_turn) & bank_turn) == '0);
   a_one_access_per_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_rd_grant & bank_wr_grant) == '0);
   a_one_bank_per_lane :

@@ -4,7 +4,9 @@ module pdl_bsch_bank
 #(
     parameter pdl_cfg_t Cfg = CfgSmall,
     parameter int unsigned NumRdLanes = 2 * Cfg.NumLookupBanks,
-    localparam int unsigned LaneW = $clog2(NumRdLanes)
+    parameter int unsigned RdAgeLimit = 16,
+    localparam int unsigned LaneW = $clog2(NumRdLanes),
+    localparam int unsigned RdAgeW = $clog2(RdAgeLimit + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,11 +17,13 @@ module pdl_bsch_bank
     input  logic [NumRdLanes-1:0]                rd_lane_valid_i,
     input  logic [NumRdLanes-1:0][WordAddrW-1:0] rd_lane_addr_i,
     input  logic [NumRdLanes-1:0][ ReadTagW-1:0] rd_lane_tag_i,
+    input  logic [NumRdLanes-1:0][   RdAgeW-1:0] rd_lane_age_i,
     output logic [NumRdLanes-1:0]                rd_lane_grant_o,
 
     // Issue
     output logic                 rd_want_o,
     output logic [    LaneW-1:0] rd_lane_o,
+    output logic                 rd_old_o,    // a queued read has reached the age limit
     input  logic                 rd_grant_i,
     input  logic                 wr_grant_i,
     input  logic [WordAddrW-1:0] wr_addr_i,
@@ -47,6 +51,7 @@ module pdl_bsch_bank
   logic                       rd_empty;
   logic                       rd_push;
   rd_entry_t                  rd_push_entry;
+  logic      [    RdAgeW-1:0] rd_push_age;
   rd_entry_t                  rd_head;
   logic      [  RdCountW-1:0] rd_count;
 
@@ -68,11 +73,13 @@ module pdl_bsch_bank
   always_comb begin
     rd_push       = |rd_lane_grant_o;
     rd_push_entry = '0;
+    rd_push_age   = '0;
     for (int l = 0; l < NumRdLanes; l++) begin
       if (rd_lane_grant_o[l]) begin
         rd_push_entry.lane = LaneW'(l);
         rd_push_entry.tag  = rd_lane_tag_i[l];
         rd_push_entry.addr = rd_lane_addr_i[l];
+        rd_push_age        = rd_lane_age_i[l];
       end
     end
   end
@@ -94,6 +101,54 @@ module pdl_bsch_bank
 
   assign rd_want_o = bank_on_i && !rd_empty;
   assign rd_lane_o = rd_head.lane;
+
+  // READ AGES
+  // Ages count from acceptance by the scheduler and saturate at the limit.
+  // They sit beside the queue in the same order, with pointers of their own.
+  localparam int unsigned RdPtrW = (Cfg.RdQueueDepth > 1) ? $clog2(Cfg.RdQueueDepth) : 1;
+
+  logic [Cfg.RdQueueDepth-1:0][RdAgeW-1:0] rd_age_q;
+  logic [Cfg.RdQueueDepth-1:0]             rd_age_valid_q;
+  logic [          RdPtrW-1:0]             rd_age_wr_q;
+  logic [          RdPtrW-1:0]             rd_age_rd_q;
+  logic [Cfg.RdQueueDepth-1:0]             rd_entry_old;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_age_valid_q <= '0;
+      rd_age_wr_q    <= '0;
+      rd_age_rd_q    <= '0;
+    end else begin
+      if (rd_grant_i) begin
+        rd_age_valid_q[rd_age_rd_q] <= 1'b0;
+        rd_age_rd_q <= (rd_age_rd_q == RdPtrW'(Cfg.RdQueueDepth - 1)) ? '0 : rd_age_rd_q + 1'b1;
+      end
+      if (rd_push) begin
+        rd_age_valid_q[rd_age_wr_q] <= 1'b1;
+        rd_age_wr_q <= (rd_age_wr_q == RdPtrW'(Cfg.RdQueueDepth - 1)) ? '0 : rd_age_wr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Cfg.RdQueueDepth; e++) begin
+      if (!rd_entry_old[e]) begin
+        rd_age_q[e] <= rd_age_q[e] + 1'b1;
+      end
+    end
+    if (rd_push) begin
+      rd_age_q[rd_age_wr_q] <= (rd_push_age == RdAgeW'(RdAgeLimit)) ? rd_push_age
+          : rd_push_age + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < Cfg.RdQueueDepth; e++) begin
+      rd_entry_old[e] = (rd_age_q[e] == RdAgeW'(RdAgeLimit));
+    end
+  end
+
+  assign rd_old_o = |(rd_entry_old & rd_age_valid_q);
 
   // ACCESS REGISTER
   logic                 acc_en_q;
@@ -156,6 +211,12 @@ module pdl_bsch_bank
   assert property (@(posedge clk_i) disable iff (!rst_ni) on_busy_q |-> bank_on_i);
   a_rd_in_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_lane_grant_o));
+  a_rd_age_valid_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      rd_age_valid_q
+  ) == 32'(rd_count));
+  a_rd_age_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_empty || rd_age_valid_q[rd_age_rd_q]);
   a_rd_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_count <= RdCountW'(Cfg.RdQueueDepth));
 `endif

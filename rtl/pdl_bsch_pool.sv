@@ -26,6 +26,7 @@ module pdl_bsch_pool
     input logic [Cfg.NumCtx-1:0] commit_pending_i,
     input logic [Cfg.NumBanks-1:0] bank_on_i,
     input logic [Cfg.NumBanks-1:0] rd_taken_i,  // normal reads granted without the urgency mask
+    input logic [Cfg.NumBanks-1:0] rd_turn_i,  // banks whose old read has its turn
 
     output logic [Cfg.NumBanks-1:0] bank_urgent_o,
     output logic [Cfg.NumBanks-1:0] bank_urgent_grant_o,  // urgent write issued this clock
@@ -42,7 +43,6 @@ module pdl_bsch_pool
   localparam int unsigned IdxW = $clog2(PoolDepth);
   localparam int unsigned CountW = $clog2(PoolDepth + 1);
   localparam int unsigned NumBanks = Cfg.NumBanks;
-  localparam int unsigned CtxIdxW = $clog2(Cfg.NumCtx);
 
   // ENTRY STATE
   logic [PoolDepth-1:0]                valid_q;
@@ -99,19 +99,25 @@ module pdl_bsch_pool
   // URGENCY
   // A write is urgent when it is old, its context has a commit waiting, or its
   // bank or the whole pool has reached its drain mark. Urgent writes go ahead
-  // of the reads of their bank.
+  // of the reads of their bank, except in a clock in which an old read of the
+  // bank has its turn. Such a bank takes no write in that clock.
   logic [PoolDepth-1:0] old;
   logic [PoolDepth-1:0] urgent;
-  logic [PoolDepth-1:0] entry_on;
+  logic [PoolDepth-1:0] entry_ready;
   logic [PoolDepth-1:0] entry_rd_taken;
+  logic [PoolDepth-1:0] entry_commit;
 
   always_comb begin
     for (int e = 0; e < PoolDepth; e++) begin
       old[e] = (age_q[e] == AgeW'(AgeLimit));
-      entry_on[e] = bank_on_i[bank_q[e]];
+      entry_ready[e] = bank_on_i[bank_q[e]] && !rd_turn_i[bank_q[e]];
       entry_rd_taken[e] = rd_taken_i[bank_q[e]];
-      urgent[e]         = valid_q[e] && (old[e] || pool_drain_q || bank_drain_q[bank_q[e]]
-          || commit_pending_i[CtxIdxW'(ctx_q[e])]);
+      entry_commit[e] = 1'b0;
+      for (int c = 0; c < Cfg.NumCtx; c++) begin
+        entry_commit[e] = entry_commit[e] || (commit_pending_i[c] && (32'(ctx_q[e]) == c));
+      end
+      urgent[e] = valid_q[e] && (old[e] || pool_drain_q || bank_drain_q[bank_q[e]]
+          || entry_commit[e]);
     end
     bank_urgent_o = per_bank(urgent, bank_match);
     for (int b = 0; b < NumBanks; b++) begin
@@ -122,8 +128,9 @@ module pdl_bsch_pool
   // ISSUE CHOICE
   // While an urgent write of a powered bank waits, the oldest of these goes
   // whatever the reads do, and its bank depends on registered state and the
-  // commit flags only. Otherwise no powered bank has urgent writes, so the
-  // normal reads are exactly the trial grants on unmasked requests
+  // commit flags only. Otherwise every powered bank with urgent writes has a
+  // read turn, whose lane no other bank asks for, so the normal reads are
+  // exactly the trial grants on unmasked requests
   // (rd_taken_i), and the oldest write to a powered bank that takes no read
   // goes. Neither choice waits for the urgency mask of the read requests.
   logic [PoolDepth-1:0] urgent_on;
@@ -135,11 +142,11 @@ module pdl_bsch_pool
   logic [     IdxW-1:0] pick_idx;
 
   always_comb begin
-    urgent_on           = urgent & entry_on;
+    urgent_on           = urgent & entry_ready;
     urgent_waits        = |urgent_on;
     urgent_pick         = oldest(urgent_on, ahead_q);
     bank_urgent_grant_o = per_bank(urgent_pick, bank_match);
-    normal              = valid_q & entry_on & ~entry_rd_taken;
+    normal              = valid_q & entry_ready & ~entry_rd_taken;
     normal_pick         = oldest(normal, ahead_q);
     pick                = urgent_waits ? urgent_pick : normal_pick;
     issue_o             = urgent_waits || (|normal);
@@ -303,7 +310,7 @@ module pdl_bsch_pool
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_o |-> ((ahead_q[pick_idx] & (urgent_waits ? urgent_on : normal)) == '0));
   a_urgent_issues :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (|(urgent & entry_on)) |-> issue_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|(urgent & entry_ready)) |-> issue_o);
 `endif
 
 endmodule

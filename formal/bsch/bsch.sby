@@ -32,7 +32,7 @@ safe_pool: read_slang -D SYNTHESIS -D FORMAL --top pdl_bsch_formal pdl_pkg.sv pd
 safe_wr: read_slang -D SYNTHESIS -D FORMAL --top pdl_bsch_formal pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_bsch_arb.sv pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv pdl_bsch_formal.sv
 safe_rd: read_slang -D SYNTHESIS -D FORMAL --top pdl_bsch_formal pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_bsch_arb.sv pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv pdl_bsch_formal.sv
 bound_wr: read_slang -D SYNTHESIS -D FORMAL --top pdl_bsch_formal pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_bsch_arb.sv pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv pdl_bsch_formal.sv
-bound_rd: read_slang -D SYNTHESIS -D FORMAL -D PDL_BSCH_WR_RATE --top pdl_bsch_formal pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_bsch_arb.sv pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv pdl_bsch_formal.sv
+bound_rd: read_slang -D SYNTHESIS -D FORMAL --top pdl_bsch_formal pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_bsch_arb.sv pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv pdl_bsch_formal.sv
 cover: read_slang -D SYNTHESIS -D FORMAL --top pdl_bsch_formal pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_bsch_arb.sv pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv pdl_bsch_formal.sv
 prep -top pdl_bsch_formal
 safe_pool: chformal -assert -remove pdl_bsch_formal/p_* pdl_bsch_formal/h_rd pdl_bsch_formal/h_wr pdl_bsch_formal/h_rank_wr

@@ -6,6 +6,8 @@ module pdl_bsch_formal
     parameter int unsigned StageDepthF = 4,
     parameter int unsigned PoolDepthF = 8,  // at least the bank drain mark
     parameter int unsigned AgeLimitF = 8,
+    parameter int unsigned RdAgeLimitF = 4,
+    parameter int unsigned NumCtxF = 2,
     localparam int unsigned NumBanksF = UsedBanksF,
     localparam int unsigned NumLanesF = 2,  // read lanes, one lookup bank
     localparam int unsigned CheckW = 2  // data bits followed through the scheduler
@@ -16,7 +18,7 @@ module pdl_bsch_formal
     // Free environment choices
     input logic         [          1:0]               wr_valid_i,
     input pdl_bwr_t     [          1:0]               wr_i,
-    input logic         [          1:0]               commit_pending_i,
+    input logic         [  NumCtxF-1:0]               commit_pending_i,
     input logic         [NumLanesF-1:0]               rd_valid_i,
     input pdl_brd_req_t [NumLanesF-1:0]               rd_i,
     input logic         [NumBanksF-1:0]               bank_on_i,
@@ -28,15 +30,14 @@ module pdl_bsch_formal
     output logic [NumBanksF-1:0] bank_idle_o,
     output logic [NumBanksF-1:0] bank_keep_on_o,
     output logic                 wr_marked_o,
-    output logic                 rd_marked_o,
-    output logic [          2:0] wr_credit_o
+    output logic                 rd_marked_o
 );
 
   localparam pdl_cfg_t CfgFormal = '{
       MaxWidth: 64,
       MaxHeight: 64,
       MaxBitDepth: 8,
-      NumCtx: 2,
+      NumCtx: NumCtxF,
       NumPorts: 2,
       NumBanks: NumBanksF,
       BankWords: 2048,
@@ -51,12 +52,11 @@ module pdl_bsch_formal
       PackOutDepth: 1
   };
 
-  // Bounds in clocks from acceptance to the bank port, and the response latency.
-  // The read bound allows each of the reads that can be ahead of the tracked
-  // one (two in its lane skid, the bank read queue) two clocks per bank for
-  // the lane and two for the bank's writes, under the write rate rule below.
-  localparam int unsigned WrBound = StageDepthF + AgeLimitF + PoolDepthF + 2;
-  localparam int unsigned RdBound = (2 + CfgFormal.RdQueueDepth) * 4 * UsedBanksF;
+  // Bounds in clocks from acceptance to the bank port, as the interface
+  // specification gives them, and the response latency
+  localparam int unsigned WrBound = 2 * StageDepthF + AgeLimitF + 2 * PoolDepthF + 2;
+  localparam int unsigned RdBound = RdAgeLimitF + (2 * NumLanesF + CfgFormal.RdQueueDepth)
+      * (NumBanksF + 1) + 2;
   localparam int unsigned DrainMark = 6;  // bank writes first from here
   localparam int unsigned LowMark = 2;  // until the bank falls to this
   localparam int unsigned RspDelay = 4;  // bank access to response on its lane
@@ -79,6 +79,7 @@ module pdl_bsch_formal
       .StageDepth(StageDepthF),
       .PoolDepth (PoolDepthF),
       .AgeLimit  (AgeLimitF),
+      .RdAgeLimit(RdAgeLimitF),
       .DrainMark (DrainMark),
       .LowMark   (LowMark)
   ) u_bsch (
@@ -281,27 +282,6 @@ module pdl_bsch_formal
   assign wr_marked_o    = tw_seen_q;
   assign rd_marked_o    = tr_seen_q;
 
-  // WRITE RATE
-  // Only the read bound needs it: one credit a clock, up to four, and two
-  // credits a word, so a burst of two words is followed by one word in two
-  // clocks at most.
-  logic [2:0] credit_q;
-  logic [2:0] credit_spend;
-  logic [2:0] credit_next;
-
-  assign credit_spend = 3'(wr_accept[0]) + 3'(wr_accept[1]);
-  assign credit_next  = credit_q - (credit_spend << 1) + 3'd1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_q <= 3'd4;
-    end else begin
-      credit_q <= (credit_next > 3'd4) ? 3'd4 : credit_next;
-    end
-  end
-
-  assign wr_credit_o = credit_q;
-
   logic env_wr_held;
   logic env_wr_range;
   logic env_wr_mark;
@@ -310,7 +290,6 @@ module pdl_bsch_formal
   logic env_rd_mark;
   logic env_on_first;
   logic env_keep_on;
-  logic env_wr_rate;
 
   always_comb begin
     env_wr_held  = 1'b1;
@@ -334,7 +313,6 @@ module pdl_bsch_formal
     end
     env_rd_mark = ($countones(rd_mark) <= 1) && (!tr_seen_q || (rd_mark == '0));
     env_keep_on = ((keep_on_q & ~bank_on_i) == '0);
-    env_wr_rate = (32'(credit_spend) * 2 <= 32'(credit_q));
   end
 
   // PROPERTIES
@@ -478,6 +456,12 @@ module pdl_bsch_formal
   end
 
   // Read lanes, bank read queues and the return
+  localparam int unsigned RdAgeW = $clog2(RdAgeLimitF + 1);
+
+  logic [RdAgeW-1:0] tr_age;
+
+  assign tr_age = (tr_wait_q >= WaitW'(RdAgeLimitF)) ? RdAgeW'(RdAgeLimitF) : RdAgeW'(tr_wait_q);
+
   logic                      shape_rd;
   logic [          7:0]      rd_marks;
   logic                      rd_fit;
@@ -493,6 +477,9 @@ module pdl_bsch_formal
               && !u_bsch.g_bank[b].u_bank.acc_en_q && (u_bsch.g_bank[b].u_bank.rd_flight_q == '0)))
           && (32'(u_bsch.g_bank[b].u_bank.u_rd_queue.wr_ptr_q) == (32'(u_bsch.g_bank[b].u_bank.u_rd_queue.rd_ptr_q)
               + 32'(u_bsch.g_bank[b].u_bank.u_rd_queue.count_q)) % RdDepth);
+      bank_rd_shape[b] = bank_rd_shape[b]
+          && (u_bsch.g_bank[b].u_bank.rd_age_rd_q == u_bsch.g_bank[b].u_bank.u_rd_queue.rd_ptr_q)
+          && (u_bsch.g_bank[b].u_bank.rd_age_wr_q == u_bsch.g_bank[b].u_bank.u_rd_queue.wr_ptr_q);
       bank_rd_marks[b] = '0;
       bank_rd_fit[b] = 1'b1;
       for (int e = 0; e < RdDepth; e++) begin
@@ -500,14 +487,17 @@ module pdl_bsch_formal
         in_queue = (32'((e + RdDepth - int'(u_bsch.g_bank[b].u_bank.u_rd_queue.rd_ptr_q)) % RdDepth)
             < 32'(u_bsch.g_bank[b].u_bank.u_rd_queue.count_q));
         bank_rd_shape[b] = bank_rd_shape[b] && (!in_queue
-            || (u_bsch.g_bank[b].u_bank.u_rd_queue.mem_q[e].tag[TagMark]
-                == u_bsch.g_bank[b].u_bank.u_rd_queue.mem_q[e].addr[MarkBit]));
+            || ((u_bsch.g_bank[b].u_bank.u_rd_queue.mem_q[e].tag[TagMark]
+                == u_bsch.g_bank[b].u_bank.u_rd_queue.mem_q[e].addr[MarkBit])
+                && (u_bsch.g_bank[b].u_bank.rd_age_q[e] <= RdAgeW'(RdAgeLimitF))))
+            && (u_bsch.g_bank[b].u_bank.rd_age_valid_q[e] == in_queue);
         if (in_queue && u_bsch.g_bank[b].u_bank.u_rd_queue.mem_q[e].addr[MarkBit]) begin
           bank_rd_marks[b] = bank_rd_marks[b] + 1'b1;
           bank_rd_fit[b] = bank_rd_fit[b] && (BankIdxW'(b) == tr_bank_q)
               && (u_bsch.g_bank[b].u_bank.u_rd_queue.mem_q[e].addr == tr_addr_q)
               && (u_bsch.g_bank[b].u_bank.u_rd_queue.mem_q[e].tag == tr_tag_q)
-              && (LaneIdxW'(u_bsch.g_bank[b].u_bank.u_rd_queue.mem_q[e].lane) == tr_lane_q);
+              && (LaneIdxW'(u_bsch.g_bank[b].u_bank.u_rd_queue.mem_q[e].lane) == tr_lane_q)
+              && (u_bsch.g_bank[b].u_bank.rd_age_q[e] == tr_age);
         end
       end
       bank_rd_shape[b] = bank_rd_shape[b] && (!u_bsch.g_bank[b].u_bank.acc_en_q
@@ -544,17 +534,25 @@ module pdl_bsch_formal
       for (int e = 0; e < 2; e++) begin
         shape_rd = shape_rd && (!u_bsch.skid_valid_q[l][e]
             || ((u_bsch.skid_q[l][e].tag[TagMark] == u_bsch.skid_q[l][e].addr[MarkBit])
-                && (32'(u_bsch.skid_q[l][e].bank) < UsedBanksF)));
+                && (32'(u_bsch.skid_q[l][e].bank) < UsedBanksF)
+                && (u_bsch.skid_age_q[l][e] <= RdAgeW'(RdAgeLimitF))));
         if (u_bsch.skid_valid_q[l][e] && u_bsch.skid_q[l][e].addr[MarkBit]) begin
           rd_marks = rd_marks + 1'b1;
           rd_fit = rd_fit && (LaneIdxW'(l) == tr_lane_q)
               && (BankIdxW'(u_bsch.skid_q[l][e].bank) == tr_bank_q)
-              && (u_bsch.skid_q[l][e].addr == tr_addr_q) && (u_bsch.skid_q[l][e].tag == tr_tag_q);
+              && (u_bsch.skid_q[l][e].addr == tr_addr_q) && (u_bsch.skid_q[l][e].tag == tr_tag_q)
+              && (u_bsch.skid_age_q[l][e] == tr_age);
         end
       end
     end
     for (int b = 0; b < NumBanksF; b++) begin
       rd_marks = rd_marks + 8'(bank_rd_marks[b]);
+    end
+
+    // At most one turn per lane, for a bank that takes traffic
+    for (int l = 0; l < NumLanesF; l++) begin
+      shape_rd = shape_rd && $onehot0(u_bsch.turn_q[l]) &&
+          ((u_bsch.turn_q[l] & ~((NumBanksF)'((1 << UsedBanksF) - 1))) == '0);
     end
 
     // After the access the read is in return stage tr_age_q of its own lane
@@ -593,19 +591,20 @@ module pdl_bsch_formal
       logic [StagePtrW-1:0] offset;
       offset = StagePtrW'(e) - u_bsch.stage_rd_q;
       if (stage_in[e] && u_bsch.stage_q[e].word.addr[MarkBit]) begin
-        rank_wr = rank_wr && (32'(tw_wait_q) + 32'(offset)
-            + 32'(32'(u_bsch.u_pool.count_q) == PoolDepthF) <= StageDepthF);
+        rank_wr = rank_wr && (32'(tw_wait_q) + 2 * 32'(offset)
+            + 2 * 32'(32'(u_bsch.u_pool.count_q) == PoolDepthF) <= 2 * StageDepthF + 1);
       end
     end
     for (int e = 0; e < PoolDepthF; e++) begin
       if (u_bsch.u_pool.valid_q[e] && u_bsch.u_pool.addr_q[e][MarkBit]) begin
         rank_wr = rank_wr &&
-            (32'(tw_wait_q) + 32'($countones(u_bsch.u_pool.ahead_q[e] & u_bsch.u_pool.valid_q)) <=
-             AgeLimitF + PoolDepthF - 1);
+            (32'(tw_wait_q) +
+             2 * 32'($countones(u_bsch.u_pool.ahead_q[e] & u_bsch.u_pool.valid_q)) +
+             32'(u_bsch.bank_turn[tw_bank_q]) <= AgeLimitF + 2 * StageDepthF + 2 * PoolDepthF - 1);
       end
     end
     if (bank_wr_mark != '0) begin
-      rank_wr = rank_wr && (32'(tw_wait_q) <= AgeLimitF + PoolDepthF);
+      rank_wr = rank_wr && (32'(tw_wait_q) <= AgeLimitF + 2 * StageDepthF + 2 * PoolDepthF);
     end
 
     // Every bank that holds a write stays on
@@ -673,10 +672,6 @@ module pdl_bsch_formal
   assume property (@(posedge clk_i) !rst_ni || env_on_first);
   m_keep_on :
   assume property (@(posedge clk_i) !rst_ni || env_keep_on);
-`ifdef PDL_BSCH_WR_RATE
-  m_wr_rate :
-  assume property (@(posedge clk_i) !rst_ni || env_wr_rate);
-`endif
 
   // PROPERTIES
   p_wr_once :
@@ -734,8 +729,6 @@ module pdl_bsch_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) env_on_first);
   m_keep_on :
   assert property (@(posedge clk_i) disable iff (!rst_ni) env_keep_on);
-  m_wr_rate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) env_wr_rate);
 
   a_help_pool :
   assert property (@(posedge clk_i) disable iff (!rst_ni) shape_wr);

@@ -1,5 +1,8 @@
 // Random traffic for the bank scheduler formal harness, so its assertions run in simulation.
-module tb_pdl_bsch_formal;
+module tb_pdl_bsch_formal #(
+    parameter int unsigned NumCtx   = 2,
+    parameter int unsigned AgeLimit = 8
+);
   import pdl_pkg::*;
 
   localparam int unsigned UsedBanks = 4;
@@ -13,7 +16,7 @@ module tb_pdl_bsch_formal;
   logic                                      rst_n;
   logic         [         1:0]               wr_valid;
   pdl_bwr_t     [         1:0]               wr;
-  logic         [         1:0]               commit_pending;
+  logic         [  NumCtx-1:0]               commit_pending;
   logic         [NumLanes-1:0]               rd_valid;
   pdl_brd_req_t [NumLanes-1:0]               rd;
   logic         [NumBanks-1:0]               bank_on;
@@ -24,10 +27,11 @@ module tb_pdl_bsch_formal;
   logic         [NumBanks-1:0]               bank_keep_on;
   logic                                      wr_marked;
   logic                                      rd_marked;
-  logic         [         2:0]               wr_credit;
 
   pdl_bsch_formal #(
-      .UsedBanksF(UsedBanks)
+      .UsedBanksF(UsedBanks),
+      .AgeLimitF (AgeLimit),
+      .NumCtxF   (NumCtx)
   ) u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -43,8 +47,7 @@ module tb_pdl_bsch_formal;
       .bank_idle_o     (bank_idle),
       .bank_keep_on_o  (bank_keep_on),
       .wr_marked_o     (wr_marked),
-      .rd_marked_o     (rd_marked),
-      .wr_credit_o     (wr_credit)
+      .rd_marked_o     (rd_marked)
   );
 
   initial clk = 1'b0;
@@ -58,6 +61,7 @@ module tb_pdl_bsch_formal;
   int unsigned epochs;
   int unsigned wr_longest;
   int unsigned rd_longest;
+  int unsigned staged_old;  // words that reached the pool with their staged age at the limit
 
   function automatic logic [WordAddrW-1:0] pick_addr(logic mark);
     logic [WordAddrW-1:0] addr;
@@ -85,9 +89,9 @@ module tb_pdl_bsch_formal;
       if (want_on[b]) bank_on[b] = 1'b1;
     end
 
-    // Writes, within the credit, to banks that are on
+    // Writes to banks that are on
     wr_pct = (mode == 1) ? 40 : 90;
-    words = 32'(wr_credit) / 2;
+    words = 2;
     mark_free = !wr_marked && !(wr_held[0] && wr[0].addr[MarkBit])
         && !(wr_held[1] && wr[1].addr[MarkBit]);
     for (int k = 0; k < 2; k++) begin
@@ -102,7 +106,7 @@ module tb_pdl_bsch_formal;
         wr_valid[k] = (words > 0) && bank_on[bank] && ($urandom % 100 < wr_pct);
         wr[k]       = '0;
         wr[k].bank  = BankW'(bank);
-        wr[k].ctx   = CtxW'($urandom % 2);
+        wr[k].ctx   = CtxW'($urandom % NumCtx);
         wr[k].data  = {$urandom, $urandom, $urandom, $urandom};
         wr[k].addr  = pick_addr(mark_free && ($urandom % 60 == 0));
         if (wr_valid[k]) begin
@@ -133,7 +137,7 @@ module tb_pdl_bsch_formal;
 
     if ($urandom % 100 < 5) begin
       int unsigned ctx;
-      ctx = $urandom % 2;
+      ctx = $urandom % NumCtx;
       commit_pending[ctx] = !commit_pending[ctx];
     end
     for (int b = 0; b < NumBanks; b++) begin
@@ -158,6 +162,7 @@ module tb_pdl_bsch_formal;
     epochs = 0;
     wr_longest = 0;
     rd_longest = 0;
+    staged_old = 0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
     for (int unsigned cycle = 0; cycle < total; cycle++) begin
@@ -188,9 +193,16 @@ module tb_pdl_bsch_formal;
           writes_done, reads_done, epochs);
       $fatal(1);
     end
+    if ($test$plusargs("require_staged_old") && staged_old == 0) begin
+      $display(
+          "FAIL tb_pdl_bsch_formal no write reached the pool with its staged age at the limit");
+      $fatal(1);
+    end
     $display(
-        "PASS tb_pdl_bsch_formal %0d clocks, %0d epochs, %0d tracked writes, %0d tracked reads",
-        total, epochs, writes_done, reads_done);
+        "PASS tb_pdl_bsch_formal %0d clocks, %0d epochs, %0d tracked writes, %0d tracked reads, %0d contexts",
+        total, epochs, writes_done, reads_done, NumCtx);
+    $display("PASS tb_pdl_bsch_formal %0d words reached the pool with their staged age at %0d",
+             staged_old, AgeLimit);
     $display(
         "PASS tb_pdl_bsch_formal longest wait for the bank %0d clocks (write), %0d clocks (read)",
         wr_longest, rd_longest);
@@ -204,6 +216,8 @@ module tb_pdl_bsch_formal;
       if (u_dut.rsp_mark != '0) reads_done <= reads_done + 1;
       if (32'(u_dut.tw_wait_q) > wr_longest) wr_longest <= 32'(u_dut.tw_wait_q);
       if (32'(u_dut.tr_wait_q) > rd_longest) rd_longest <= 32'(u_dut.tr_wait_q);
+      if (u_dut.u_bsch.stage_pop && (32'(u_dut.u_bsch.stage_head.age) == AgeLimit))
+        staged_old <= staged_old + 1;
     end
   end
 

@@ -513,18 +513,25 @@ bank returns the word on ``bank_rdata_i[b]`` exactly two clocks later. The
 small build uses address bits [14:0] and keeps the rest zero. The block
 accesses a bank only while its power request and acknowledge are both high.
 
-Write issue and commit bounds
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Issue and commit bounds
+~~~~~~~~~~~~~~~~~~~~~~~
 
-Word writes wait in the bank scheduler until their bank can take them. Reads
-of a bank go ahead of its writes, except for writes that are urgent: writes
-older than the age limit, writes of a context with a commit waiting, and the
-writes of a bank or of a scheduler that has reached its drain mark. Urgent
-writes leave oldest first, one per clock over all banks. Writes to different
-addresses can reach one bank in any order. A full queue of one bank never
-holds back writes to other banks.
+Word writes and word reads wait in the bank scheduler until their bank can
+take them. Reads of a bank go ahead of its writes, except for writes that are
+urgent: writes older than the age limit, writes of a context with a commit
+waiting, and the writes of a bank or of a scheduler that has reached its drain
+mark. Urgent writes leave oldest first, one per clock over all banks. Writes
+to different addresses can reach one bank in any order. A full queue of one
+bank never holds back writes to other banks.
 
-The bounds below use these constants, which are the same in both builds.
+A read is old once RdAgeLimit clocks have passed since the scheduler accepted
+it. While a bank has an old read waiting, that bank's old reads and its urgent
+writes take turns. A bank whose read went on its turn gets no turn in the next
+clock, so its urgent writes can go then. Reads of one bank leave in the order
+the bank received them.
+
+The bounds below use these constants. All but the last three are the same in
+both builds.
 
 .. list-table::
    :header-rows: 1
@@ -547,6 +554,18 @@ The bounds below use these constants, which are the same in both builds.
    * - AgeLimit
      - 64
      - clocks from its acceptance by the scheduler after which a write goes ahead of reads
+   * - RdAgeLimit
+     - 16
+     - clocks from its acceptance by the scheduler after which a read takes turns with urgent writes
+   * - RdQueueDepth
+     - 8
+     - word reads queued per bank
+   * - NumRdLanes
+     - 4 small, 8 large
+     - read lanes into the scheduler, two per lookup bank (table words and data words)
+   * - NumBanks
+     - 28 small, 32 large
+     - banks
 
 The bounds hold while every bank that holds or receives a write is on (power
 request and acknowledge high), no page take waits for a bank, and the
@@ -555,18 +574,32 @@ a beat accepted before the one measured adds one clock. Times are counted in
 clocks from the clock edge that accepts the beat on the write port.
 
 * Every word written for a beat reaches ``bank_req_o`` within T_write =
-  40 + 3 * PipeBeats + PackOutDepth + StageDepth + PoolDepth + AgeLimit
-  clocks (162 in both builds).
+  40 + 3 * PipeBeats + PackOutDepth + 2 * (StageDepth + PoolDepth) + AgeLimit
+  clocks (182 in both builds).
 * A write held while its bank was off, for any time, leaves within
-  StageDepth + PoolDepth + 2 clocks of the clock its bank turns on, once it
-  has waited AgeLimit clocks, provided every other bank that holds a write is
-  on.
+  2 * (StageDepth + PoolDepth) + 2 clocks of the clock its bank turns on,
+  once it has waited AgeLimit clocks, provided every other bank that holds a
+  write is on.
 * A commit beat is reported, that is its row's committed bit is set, within
-  T_commit = 40 + 3 * PipeBeats + PackOutDepth + StageDepth + PoolDepth +
-  NumCtx clocks (102 small, 106 large). This holds when the context's
+  T_commit = 40 + 3 * PipeBeats + PackOutDepth + 2 * (StageDepth + PoolDepth)
+  + NumCtx clocks (122 small, 126 large). This holds when the context's
   previous commit has been reported and the context sends no further beat
   before the report, whatever the other contexts write and read, including
   reads that keep another bank busy while its writes fill the write pool.
+
+* Every word read that the read cache's locator or decompressor lanes hand to
+  the bank scheduler is on ``bank_req_o`` within T_read = RdAgeLimit +
+  (2 * NumRdLanes + RdQueueDepth) * (NumBanks + 1) + 2 clocks of the clock the
+  scheduler accepts it, and its word is back at the lane 4 clocks after the
+  access, so within T_read + 4 clocks (486 small, 814 large). This holds
+  whatever the writes do, including writes at the full rate of the write port
+  into the bank being read, while that bank is on.
+
+The factor 2 on StageDepth and PoolDepth in the write bounds is the share of
+clocks that old reads may take from a bank. T_read is a worst case in which
+every bank has old reads for one return lane. The read lanes are inside the
+block, so the read bound is checked at the scheduler's lanes by the
+testbench.
 
 Writes to an address are never reordered with reads of it, because a row's
 blocks are read only after its commit has been reported.

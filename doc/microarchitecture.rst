@@ -133,8 +133,8 @@ A pool entry is urgent when it is old, when its context has
 ``commit_pending_i`` set (in that same clock), when its bank holds DrainMark (6)
 or more entries (until it falls to LowMark, 2), or when the pool holds 14 or
 more entries. Each clock one entry is issued: the oldest urgent entry of a bank
-that is on, and when there is none, the oldest entry of a bank that is on and
-takes no read in that clock. The data is read from the RAM in the issue clock
+that is on and has no read turn (below), and when there is none, the oldest
+entry of a bank that is on and takes no read in that clock. The data is read from the RAM in the issue clock
 and is on the bank port in the next clock, together with the bank's access
 register.
 
@@ -158,14 +158,33 @@ depends on registered state only, so the low-priority grants do not wait for
 the normal read grants. Read data comes back two clocks after the access and is
 carried to its lane through two multiplexer stages.
 
+Reads have ages as writes do. Each lane skid entry and each bank queue entry
+counts the clocks since the scheduler accepted the read and stops at
+RdAgeLimit (16). The bank queue keeps its ages in flops beside the queue, with
+pointers of its own. A bank is old when its queue holds an old read or a lane
+skid has an old read for it at its head, which lets a full queue drain for a
+read that waits outside it. Old banks take turns on the return lanes. Per lane,
+a round-robin arbiter picks one old bank whose head read is for that lane and
+which has no turn in this clock, and the pick is registered as the lane's turn
+for the next clock. In that clock the turn bank's head read takes the lane
+ahead of every other request, no other bank asks for the lane, and the pool
+leaves that bank's writes out of both of its choices. A turn whose bank no
+longer asks for that lane (its head read left by another path) is dropped. A
+bank never has turns in two clocks in a row, so old reads and urgent writes of
+a bank alternate, and a turn read never loses its lane, so a turn never
+leaves its bank idle. Everything that decides a turn is registered, and in
+the clock of the turn it only masks request vectors that the arbiters and
+the pool already read, so the issue path keeps its depth.
+
 The pool's pick does not wait for the urgency mask of the read requests either.
-While an urgent write of a powered bank waits, the pick is the urgent choice.
-When none waits, no powered bank has urgent writes and the masked requests
-equal the unmasked ones. Each normal lane arbiter therefore also grants the
+While an urgent write of a powered bank without a turn waits, the pick is the
+urgent choice. When none waits, every powered bank with urgent writes has a
+turn, whose lane no other bank asks for, so the masked requests equal the
+unmasked ones. Each normal lane arbiter therefore also grants the
 unmasked requests on trial, against the same round-robin state, and the pool
 takes the banks that read from these trial grants. An assertion checks that
-the trial grants equal the real ones whenever no powered bank has urgent
-writes. The arbiters find the lowest request after the last winner with a
+the trial grants equal the real ones whenever every powered bank with urgent
+writes has a turn. The arbiters find the lowest request after the last winner with a
 log-depth prefix OR, for the masked and the plain request vector side by
 side, because a linear chain over 28 or 32 banks does not fit the clock.
 
@@ -178,19 +197,37 @@ Bounds
 
 An entry becomes urgent at most AgeLimit clocks after its acceptance, and an
 urgent entry of a bank that is on waits only for older urgent entries, which
-are fewer than PoolDepth. The staging queue moves one word a clock whenever
-the pool is not full, and a pool at its drain mark issues one word a clock. A
+are fewer than PoolDepth, and for the read turns of its bank, which take at
+most every other clock. The staging queue moves one word a clock whenever the
+pool is not full, and a full pool issues at least one word in two clocks. A
 word in the scheduler is therefore on its bank port within
-StageDepth + AgeLimit + PoolDepth + 2 clocks while its bank is on. A
+2 * StageDepth + AgeLimit + 2 * PoolDepth + 2 clocks while its bank is on. A
 context's words are urgent from the clock its commit waits, so its commit
-waits only for the words ahead of its own in the write path. The interface
-specification gives the resulting bounds at the write port.
+waits only for the words ahead of its own in the write path and the read
+turns of their banks.
+
+A read becomes old at most RdAgeLimit clocks after its acceptance. From then
+on its bank, or the bank of the read ahead of it in its lane skid, which is
+older, is old until the read issues. An old bank gets a turn on the lane of
+its head read within NumBanks clocks, because the lane's arbiter grants one
+bank a clock in round-robin order, and the turn read issues in the next
+clock. Each turn removes one read from the queue. The read ahead of it in the
+skid enters its queue within NumRdLanes of these removals, because the queue
+takes its lanes in round-robin order, then the read itself does, and then at
+most RdQueueDepth reads leave its queue, so it is on its bank port within
+RdAgeLimit + (2 * NumRdLanes + RdQueueDepth) * (NumBanks + 1) + 2 clocks. The
+interface specification gives the resulting bounds.
 
 Known limits
 ~~~~~~~~~~~~
 
-* A read has no age. While a bank's writes stay urgent its reads wait, so
-  reads are bounded only when the writes to their bank stop.
+* The read bound is a worst case for every bank holding old reads for one
+  return lane. The turn arbiter is round-robin over all banks rather than
+  oldest first, so a read can wait for a turn behind banks whose reads are
+  younger.
+* While a bank has old reads, its urgent writes get at most every other
+  clock, so the write and commit bounds count twice the words of the staging
+  queue and the pool.
 * A bank whose head read loses its return lane does not issue a later read of
   its queue that is for another lane.
 * The wake threshold counts D = 16 words of run-ahead, which is the packer

@@ -187,6 +187,17 @@ These tests are in ``rd_tests.list`` and run on both builds. Pictures are
      - The motion trace with independent vectors, reported only.
    * - ``rd_trace_full``
      - Target 2 on a band of the build's largest picture.
+   * - ``rd_starve``
+     - Full-range blocks (8-bit small, 10-bit large, 640x368 at CTU 16) from
+       every context, back to back, into the picture's one bank, while port 0
+       reads every block of each CTU row of that picture once the row is
+       committed. A monitor in the testbench times every word read from its
+       acceptance at the bank scheduler's read lanes to its return and fails
+       the test when one takes longer than the read bound of the
+       specification. Every written word must reach its bank within the
+       write bound. The test also fails when the picture needs a second
+       bank, the write port is never held, or fewer than 200 reads of the
+       written bank return while it is written.
 
 Power manager
 ~~~~~~~~~~~~~

@@ -74,6 +74,28 @@ module pdl_tb;
     end
   end
 
+  // SCHEDULER READ RETURNS
+  // Word reads at the bank scheduler's lanes, for the read bound. The reduced
+  // build also runs as a netlist, which has no such signals, so it goes
+  // without this monitor.
+`ifndef PDL_BUILD_LAYOUT
+  initial pdl_bsch_reads::present = 1;
+
+  always @(posedge clk) begin
+    if (!sys.rst_n) begin
+      pdl_bsch_reads::reset();
+    end else begin
+      for (int l = 0; l < 2 * int'(Cfg.NumLookupBanks); l++) begin
+        if (u_dut.u_rfc.u_bsch.rsp_valid_o[l])
+          pdl_bsch_reads::returned(l, int'(u_dut.u_rfc.u_bsch.rsp_o[l].tag));
+        if (u_dut.u_rfc.u_bsch.rd_valid_i[l] && u_dut.u_rfc.u_bsch.rd_ready_o[l])
+          pdl_bsch_reads::accept(l, int'(u_dut.u_rfc.u_bsch.rd_i[l].tag),
+                                 int'(u_dut.u_rfc.u_bsch.rd_i[l].bank));
+      end
+    end
+  end
+`endif
+
   // TEST
   initial begin
     string           name;

@@ -14,11 +14,11 @@
     localparam int unsigned StageDepth = 4;
     localparam int unsigned PoolDepth = 16;
     localparam int unsigned AgeLimit = 64;
-    localparam int unsigned WriteBound = 40 + 3 * PipeBeats + PackOutDepth + StageDepth +
-        PoolDepth + AgeLimit;
-    localparam int unsigned WakeBound = StageDepth + PoolDepth + 2;
-    localparam int unsigned CommitBound = 40 + 3 * PipeBeats + PackOutDepth + StageDepth +
-        PoolDepth + NumCtx;
+    localparam int unsigned WriteBound = 40 + 3 * PipeBeats + PackOutDepth + 2 * StageDepth +
+        2 * PoolDepth + AgeLimit;
+    localparam int unsigned WakeBound = 2 * (StageDepth + PoolDepth) + 2;
+    localparam int unsigned CommitBound = 40 + 3 * PipeBeats + PackOutDepth + 2 * StageDepth +
+        2 * PoolDepth + NumCtx;
 
     // Last beat taken by offer()
     longint unsigned offer_cycle;

@@ -6,6 +6,7 @@ package pdl_top_tests_pkg;
 
   typedef class pdl_cov_tests;
   typedef class pdl_edge_tests;
+  typedef class pdl_bsch_tests;
 
   class pdl_top_test;
     pdl_env        env;
@@ -564,6 +565,9 @@ package pdl_top_tests_pkg;
         default: begin
           if (env.test_name.substr(0, 3) == "cov_") begin
             pdl_cov_tests::start(env);
+          end else if (env.test_name == "rd_starve") begin
+            pdl_bsch_tests bsch_tests = new(env);
+            bsch_tests.run_bsch();
           end else begin
             pdl_edge_tests edge_tests = new(env);
             edge_tests.run_edge();
@@ -578,5 +582,6 @@ package pdl_top_tests_pkg;
   `include "pdl_life_tests.svh"
   `include "pdl_cov_tests.svh"
   `include "pdl_edge_tests.svh"
+  `include "pdl_bsch_tests.svh"
 
 endpackage

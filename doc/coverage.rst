@@ -122,10 +122,14 @@ is at 100% of its lines, and every file but two at 100% of its branches.
      - 99 of 99
      - every bin
 
-The two missed branches are listed in the known issues: a write that reaches
-the scheduler's write pool with its staged age already at the limit
-(``pdl_bsch_pool.sv``), and a release that finds its banks still busy
-(``pdl_pwr.sv``). Both are reachable and have no test yet.
+The two missed branches were a write that reaches the scheduler's write pool
+with its staged age already at the limit (``pdl_bsch_pool.sv``), and a release
+that finds its banks still busy (``pdl_pwr.sv``). The first is now taken in
+the scheduler's one-context simulation run (``make -C formal bsch-sim-one``,
+about 42,000 times in 100,000 clocks at an age limit of 2), which is not part
+of the coverage data, so it still counts as missed here. The second is listed
+in the known issues. The figures above predate the read ages and turns of the
+bank scheduler and have not been measured again since.
 
 Exclusions
 ----------

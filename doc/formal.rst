@@ -307,7 +307,7 @@ The harness ``pdl_bsch_formal`` instantiates pdl_bsch through its parameters:
      -
    * - Contexts
      - 2
-     - the write pool does not elaborate with one context
+     - 1 in the one-context simulation run
    * - StageDepth
      - 4
      -
@@ -316,6 +316,9 @@ The harness ``pdl_bsch_formal`` instantiates pdl_bsch through its parameters:
      - at least the bank drain mark of 6
    * - AgeLimit
      - 8 clocks
+     - 2 in the one-context simulation run
+   * - RdAgeLimit
+     - 4 clocks
      -
    * - DrainMark, LowMark
      - 6, 2
@@ -337,9 +340,6 @@ The environment follows these rules:
   address bit). A marked read also has the top tag bit set, and no other read
   has it. The solver chooses which write and which read are marked, so every
   accepted request is covered.
-- For the read bound only, writes are limited to one word in two clocks, with
-  bursts of two words: a credit of one a clock up to four, and two credits a
-  word.
 - ``commit_pending_i``, the bank read data and all other traffic are free.
 - Reset is asserted in the first clock only.
 
@@ -348,52 +348,60 @@ The properties follow the marked write and the marked read:
 - ``p_wr_once`` and ``p_wr_place``: the marked write reaches a bank port
   exactly once, at its own bank and address with its own data, and only after
   it was accepted.
-- ``p_wr_bound``: it is on its bank port at most StageDepth + AgeLimit +
-  PoolDepth + 2 clocks after the clock it was accepted, which is 22 clocks in
-  the harness and 86 clocks at the build values (StageDepth 4, PoolDepth 16,
-  AgeLimit 64). This is the bound given in Microarchitecture notes, Bank
+- ``p_wr_bound``: it is on its bank port at most 2 x StageDepth + AgeLimit +
+  2 x PoolDepth + 2 clocks after the clock it was accepted, which is 34 clocks
+  in the harness and 106 clocks at the build values (StageDepth 4, PoolDepth
+  16, AgeLimit 64). This is the bound given in Microarchitecture notes, Bank
   scheduler, Bounds.
 - ``p_rd_once`` and ``p_rd_place``: the marked read reaches a bank port exactly
   once, at its own bank and address.
 - ``p_rsp_time``, ``p_rsp_word`` and ``p_rsp_due``: its response comes exactly
   once, on its own lane, 4 clocks after the bank access, with its own tag and
   the word the bank returned 2 clocks after the access.
-- ``p_rd_bound``: the marked read is on its bank port at most
-  (2 + RdQueueDepth) x 4 x (banks) clocks after it was
-  accepted, under the write rate limit above, which is 32 clocks in the
-  harness. The figure allows each read that can be ahead of it (two in its lane
-  skid and the bank read queue) two clocks a bank for the return lane and two
-  for the bank's writes. It is our choice, not a bound that the design
-  documents state, because a read has no age and waits while the writes to its
-  bank stay urgent. This proof has not decided.
+- ``p_rd_bound``: the marked read is on its bank port at most RdAgeLimit +
+  (2 x read lanes + RdQueueDepth) x (banks + 1) + 2 clocks after it was
+  accepted, whatever the writes do, which is 24 clocks in the harness. This
+  is the read bound T_read of the interface specification.
 
 The write bound is proved with a progress measure (``h_rank_wr``). While the
-marked write is in the staging queue, its wait plus its offset from the head,
-plus one while the pool is full, is at most StageDepth, because the queue
-moves one word a clock and a full pool is at its drain mark and issues in the
-same clock. Once it is in the pool, its wait plus the number of valid entries
-that arrived before it is at most AgeLimit + PoolDepth - 1, because once it is
-old an entry ahead of it or the write itself is issued every clock. The
-measure also needs every bank that holds a write to stay on. This gives 16
-clocks at the harness sizes, inside the 22 of ``p_wr_bound``.
+marked write is in the staging queue, its wait plus twice its offset from the
+head, plus two while the pool is full, is at most 2 x StageDepth + 1, because
+the queue moves one word a clock while the pool has room and a full pool, all
+of it urgent, issues at least one word in two clocks. Once it is in the pool,
+its wait plus twice the number of valid entries that arrived before it, plus
+one while its bank has a read turn, is at most AgeLimit + 2 x StageDepth + 2 x
+PoolDepth - 1, because once it is old an entry ahead of it or the write itself
+is issued in every clock in which its bank has no turn, and a bank never has
+turns in two clocks in a row. The measure also needs every bank that holds a
+write to stay on.
 
 The helper invariants (``h_pool``, ``h_wr``, ``h_rd``) give the staging queue,
 pool, read queue and skid pointers against their counts and valid bits, the
-pool's arrival order (irreflexive, total and transitive over valid entries,
-with older entries never younger in age), the per-bank counts and drain flags,
-and the one place where each marked request is held with its bank, address,
-data, lane, tag and age.
+read age pointers and valid bits against the read queue's, the pool's arrival
+order (irreflexive, total and transitive over valid entries, with older
+entries never younger in age), the per-bank counts and drain flags, the older
+read of a full lane skid at its head, at most one turn per lane, and the one
+place where each marked request is held with its bank, address, data, lane,
+tag and age.
 
 ``make -C formal bsch-sim`` builds the harness with ``tb_pdl_bsch_formal`` and
 runs 200,000 clocks at seed 7201 with four banks, so the read bound there is
-64 clocks. Reset is applied every 1,000 clocks, which gives 200
+36 clocks. Reset is applied every 1,000 clocks, which gives 200
 runs with one marked write and one marked read each. Write and read traffic,
 bank power, commit requests and read data are random within the rules above,
-and one traffic mode sends nearly all writes and reads to bank 0. The helper
-invariants and the progress measure are checked there as well. The run ends
-with 200 marked writes and 200 marked reads completed, and the longest waits
-for the bank port were 10 clocks for a write (bound 22) and 18 clocks for a
-read (bound 64).
+with up to two writes a clock, and one traffic mode sends nearly all writes
+and reads to bank 0. The helper invariants and the progress measure are
+checked there as well. The run ends with 200 marked writes and 200 marked
+reads completed, and the longest waits for the bank port were 23 clocks for a
+write (bound 34) and 13 clocks for a read (bound 36).
+
+``make -C formal bsch-sim-one`` builds the same testbench with one write
+context, which gives the write pool a zero-width context index, and an age
+limit of 2, and runs 100,000 clocks at seed 7202. It fails unless a staged
+word reaches the pool with its age already at the limit. In the last run
+41,837 words did, every assertion held, and the longest waits were 23 clocks
+for a write and 15 for a read. Both simulation runs are part of
+``make formal``.
 
 Cover statements reach a bank and the pool both at their drain marks (step
 10), a marked read answered after waiting more than 4 clocks for its bank

@@ -56,9 +56,15 @@ survived and are waived as equivalent, each with its argument in
 Weaknesses
 ----------
 
-* pdl_bsch: a read has no age limit. While the writes of its bank stay urgent
-  (old, commit waiting, or a drain mark reached) the read waits, so a read is
-  bounded only once the writes to its bank stop.
+* pdl_bsch: the read bound of the specification (486 clocks small, 814
+  large, to the return) is a worst case in which every bank holds old reads
+  for one return lane, and the turn arbiter of a lane is round-robin over the
+  banks, not oldest first. ``rd_starve`` sees 39 and 47 clocks at most.
+* pdl_bsch: while a bank has old reads, its urgent writes get at most every
+  other clock. A bank read as fast as it is written then takes writes at about
+  half the rate, so the write port runs at about half a beat per clock in
+  ``rd_starve`` (22,103 beats in 44,280 clocks small, 50,065 large), against
+  0.906 and 0.731 with no reads.
 * pdl_bsch: a bank whose head read loses its return lane does not issue a
   later read of its queue for another lane. It issues a write in that clock
   when it has one.
@@ -75,8 +81,6 @@ Weaknesses
   reached only by a geometry beyond the build, which also sets GEOM_ERR, so no
   test shows it alone. The register bench checks when that part clears. No test holds four pictures at the chain bound with a
   long wake latency.
-* pdl_bsch: no test makes a write reach the write pool with its staged age
-  already at the limit, so that arm of the pool's age update is not covered.
 * pdl_pwr: the arm where a release waits for its banks to go idle is not taken
   at the top level, because pdl_regs starts the power step only after the
   cache invalidation walk, when the bank queues have drained.
@@ -84,9 +88,6 @@ Weaknesses
   compressor for the whole wait (about 4,000 clocks in
   ``wr_stalled_beat_reused_slot``), longer than the six clocks in which a beat
   normally reaches the packer.
-* pdl_bsch does not elaborate with one write context, because the write pool
-  casts the context to a zero-width index. The formal harness uses two
-  contexts.
 * The bank scheduler's simulation run does not catch a test bug that stops old
   write-pool entries from being urgent, because its traffic does not keep one
   bank reading for long enough. The bounded formal check needs 23 steps and was

@@ -549,9 +549,15 @@ module pdl_bsch_formal
       rd_marks = rd_marks + 8'(bank_rd_marks[b]);
     end
 
+    // The older read of a full lane skid is at its head
+    for (int l = 0; l < NumLanesF; l++) begin
+      shape_rd = shape_rd && (!(&u_bsch.skid_valid_q[l])
+          || (u_bsch.skid_age_q[l][u_bsch.skid_rd_q[l]] >= u_bsch.skid_age_q[l][!u_bsch.skid_rd_q[l]]));
+    end
+
     // At most one turn per lane, for a bank that takes traffic
     for (int l = 0; l < NumLanesF; l++) begin
-      shape_rd = shape_rd && $onehot0(u_bsch.turn_q[l]) &&
+      shape_rd = shape_rd && ((u_bsch.turn_q[l] & (u_bsch.turn_q[l] - 1'b1)) == '0) &&
           ((u_bsch.turn_q[l] & ~((NumBanksF)'((1 << UsedBanksF) - 1))) == '0);
     end
 
@@ -581,9 +587,15 @@ module pdl_bsch_formal
   end
 
   // Progress measure of the tracked write. In staging its offset falls by one
-  // a clock, except for one clock while the pool is full. Once it is old, an
-  // entry ahead of it or the write itself is issued every clock.
+  // a clock while the pool has room, and a full pool, all of it urgent, issues
+  // in the clock after one in which every bank it holds words for had a read
+  // turn. Once it is old, an entry ahead of it or the write itself is issued
+  // in every clock in which its bank has no turn, which is at least every
+  // other clock.
   logic rank_wr;
+  logic pool_full;
+
+  assign pool_full = (32'(u_bsch.u_pool.count_q) == PoolDepthF);
 
   always_comb begin
     rank_wr = 1'b1;
@@ -591,8 +603,8 @@ module pdl_bsch_formal
       logic [StagePtrW-1:0] offset;
       offset = StagePtrW'(e) - u_bsch.stage_rd_q;
       if (stage_in[e] && u_bsch.stage_q[e].word.addr[MarkBit]) begin
-        rank_wr = rank_wr && (32'(tw_wait_q) + 2 * 32'(offset)
-            + 2 * 32'(32'(u_bsch.u_pool.count_q) == PoolDepthF) <= 2 * StageDepthF + 1);
+        rank_wr = rank_wr && (32'(tw_wait_q) + 2 * 32'(offset) + 32'(pool_full)
+            + 32'(pool_full && !u_bsch.u_pool.urgent_waits) <= 2 * StageDepthF);
       end
     end
     for (int e = 0; e < PoolDepthF; e++) begin

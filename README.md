@@ -84,6 +84,7 @@ the model's declarations.
 | The same over CTU rows 1 to 4 of a 1920x1080 8-bit (small) and 3840x2160 10-bit (large) reference pair | at least 2 | 3.55 small, 3.68 large | `make test` (`rd_trace_full`) |
 | The same for independent random vectors, 640x360 | reported only | 1.82 small, 1.98 large | `make test` (`rd_trace_random`) |
 | Latency of a head hit, every port active | at most 8 clocks | 7 clocks | `make test` (`rd_hit_latency`, `rd_dr17`) |
+| Word reads of a bank written at the full write rate, acceptance at the bank scheduler to return | within the specification's read bound, 486 small, 814 large | 39 small, 47 large; the writes within 86 and 92 of the 182 allowed | `make test` (`rd_starve`) |
 | Lookups per clock, all hits, every port active, requests spread over the lookup banks | 2 small, 4 large | 2.000 small, 4.000 large | `make -C dv/unit/rc test` (`lookup_rate_hits`) |
 | The same with random blocks | 2 small, 4 large | 1.981 small, 3.946 large (missed) | `make -C dv/unit/rc test` (`lookup_rate_hits.random`) |
 | Lookups per clock at a 50% miss rate | 2 small, 4 large | 1.86 small, 3.75 large (missed) | `make -C dv/unit/rc test` (`lookup_rate`) |

@@ -697,23 +697,23 @@ and larger cache, as a second figure. At 640x360 its pictures are also 8-bit.
      - Ratio
    * - Smooth field
      - small
-     - 247,025 (15,386 + 231,639)
-     - 71,460 (3,169 + 68,291)
-     - 3.46
+     - 238,221 (15,201 + 223,020)
+     - 68,068 (2,760 + 65,308)
+     - 3.50
    * - Independent vectors
      - small
-     - 243,045 (20,078 + 222,967)
-     - 133,826 (10,944 + 122,882)
+     - 243,147 (19,988 + 223,159)
+     - 133,763 (10,806 + 122,957)
      - 1.82
    * - Smooth field
      - large
-     - 255,700 (23,147 + 232,553)
-     - 68,282 (4,051 + 64,231)
-     - 3.74
+     - 257,332 (23,048 + 234,284)
+     - 68,278 (3,718 + 64,560)
+     - 3.77
    * - Independent vectors
      - large
-     - 244,176 (25,846 + 218,330)
-     - 123,363 (12,844 + 110,519)
+     - 243,863 (25,091 + 218,772)
+     - 122,946 (12,576 + 110,370)
      - 1.98
    * - Smooth field, 1920x1080, CTU rows 1 to 4
      - small

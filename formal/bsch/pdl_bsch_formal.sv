@@ -555,6 +555,11 @@ module pdl_bsch_formal
           || (u_bsch.skid_age_q[l][u_bsch.skid_rd_q[l]] >= u_bsch.skid_age_q[l][!u_bsch.skid_rd_q[l]]));
     end
 
+    // A bank with reads or writes in the scheduler stays on
+    for (int b = 0; b < UsedBanksF; b++) begin
+      shape_rd = shape_rd && (bank_idle_o[b] || keep_on_q[b]);
+    end
+
     // At most one turn per lane, for a bank that takes traffic
     for (int l = 0; l < NumLanesF; l++) begin
       shape_rd = shape_rd && ((u_bsch.turn_q[l] & (u_bsch.turn_q[l] - 1'b1)) == '0) &&
@@ -719,6 +724,8 @@ module pdl_bsch_formal
   cover property (@(posedge clk_i) rst_ni && tw_done_q && (tw_wait_q > WaitW'(8)));
   c_rsp :
   cover property (@(posedge clk_i) rst_ni && (|rsp_mark) && (tr_wait_q > WaitW'(4)));
+  c_rd_old :
+  cover property (@(posedge clk_i) rst_ni && (|bank_rd_mark) && (tr_wait_q > WaitW'(RdAgeLimitF)));
   c_drain :
   cover property (@(posedge clk_i) rst_ni && u_bsch.u_pool.bank_drain_q[0] && u_bsch.u_pool.pool_drain_q);
 `else

@@ -80,7 +80,7 @@ the model's declarations.
 |---|---|---|---|
 | Writer wake stalls over 16 pictures, 1920x1080, wake latency 4,096 | 0 | 0 | `make test` (`pwr_target1`) |
 | Bank-on cycles against ideal over the same sequence | within 5% | +0.95% | `make test` (`pwr_target1`) |
-| Bank word reads, cache disabled / enabled, smooth motion trace, 640x360 | at least 2 | 3.46 small, 3.74 large | `make test` (`rd_trace_smooth`) |
+| Bank word reads, cache disabled / enabled, smooth motion trace, 640x360 | at least 2 | 3.50 small, 3.77 large | `make test` (`rd_trace_smooth`) |
 | The same over CTU rows 1 to 4 of a 1920x1080 8-bit (small) and 3840x2160 10-bit (large) reference pair | at least 2 | 3.55 small, 3.68 large | `make test` (`rd_trace_full`) |
 | The same for independent random vectors, 640x360 | reported only | 1.82 small, 1.98 large | `make test` (`rd_trace_random`) |
 | Latency of a head hit, every port active | at most 8 clocks | 7 clocks | `make test` (`rd_hit_latency`, `rd_dr17`) |

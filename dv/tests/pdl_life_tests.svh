@@ -2023,10 +2023,16 @@
                       $sformatf("row start of row %0d behind the commit of row %0d", first, second));
         forget_errors();
 
-        first_written = timing.written(view.bank[0], first * geometry.row_words +
-                                       geometry.row_words - 1, first_at);
-        second_written = timing.written(view.bank[0], second * geometry.row_words +
-                                        geometry.row_words - 1, second_at);
+        // The trailers can still be queued behind read turns, so wait for
+        // them up to the commit bound before judging the stimulus
+        for (int unsigned waited = 0; waited <= CommitBound; waited++) begin
+          first_written = timing.written(view.bank[0], first * geometry.row_words +
+                                         geometry.row_words - 1, first_at);
+          second_written = timing.written(view.bank[0], second * geometry.row_words +
+                                          geometry.row_words - 1, second_at);
+          if (first_written && second_written) break;
+          env.wait_cycles(1);
+        end
         if (!first_written || !second_written)
           pdl_log::error($sformatf("trailers of rows %0d and %0d not written", first, second));
         else if (first_at > start_edge && second_at > start_edge) both++;

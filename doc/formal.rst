@@ -92,20 +92,22 @@ Results
      - proved
    * - pdl_bsch
      - ``p_rd_bound``
-     - ``bsch-bound_rd`` (open)
-     - abc pdr
-     - unbounded
-     - undecided, stopped by hand at frame 14 after 16 minutes (run on the harness with 8 banks, 2 with traffic, on an earlier revision of the scheduler, and not run since)
+     - ``bsch-bound_rd``, assuming ``h_pool``, ``h_rd``, ``p_rd_once``, ``p_rd_place`` and the ``p_rsp_`` properties
+     - smtbmc yices
+     - k-induction, depth 26
+     - proved
 
 ``make formal`` took 6 minutes 44 seconds of wall time and 9.9 CPU-minutes,
 with two proofs at a time, on a machine with 8 cores whose load average fell
 from 24 to 11 during the run because of other jobs. The longest task was
-``pwr-prove`` (6 minutes). That run predates the last two changes to the bank
-scheduler (the low-priority read lanes and the shared reductions of the write
-pool). We ran the scheduler's part again on the current RTL with
-``make -C formal -j 2 bsch``, and every proof, cover step and simulation figure
-of the scheduler below is from that rerun. The power manager, the read cache
-and their harnesses have not changed since the full run.
+``pwr-prove`` (6 minutes). That run predates the last three changes to the
+bank scheduler (the low-priority read lanes, the shared reductions of the
+write pool, and the read ages and turns). We ran the scheduler's part again on
+the current RTL with ``make -C formal -j 2 bsch``, which took 5 minutes 48
+seconds of wall time on a machine whose load average was about 20 from other
+jobs, and every proof, cover step and simulation figure of the scheduler below
+is from that rerun. The power manager, the read cache and their harnesses
+have not changed since the full run.
 
 .. list-table::
    :header-rows: 1
@@ -117,11 +119,11 @@ and their harnesses have not changed since the full run.
    * - ``rc-prove_limit``, ``rc-prove_order``, ``rc-bmc``, ``rc-cover``
      - 10 s, 1 min 44 s, 1 min 48 s, 19 s
    * - ``bsch-safe_pool``, ``bsch-safe_wr``, ``bsch-safe_rd``
-     - 2 min 57 s, 14 s, 14 s (rerun)
-   * - ``bsch-bound_wr``, ``bsch-cover``
-     - 1 min 46 s, 23 s (rerun)
-   * - ``rc-sim``, ``bsch-sim`` (Verilator build)
-     - 28 s, 25 s, and a few seconds to run
+     - 2 min 56 s, 24 s, 16 s (rerun)
+   * - ``bsch-bound_wr``, ``bsch-bound_rd``, ``bsch-cover``
+     - 2 min 13 s, 3 min 7 s, 17 s (rerun)
+   * - ``rc-sim``, ``bsch-sim``, ``bsch-sim-one`` (Verilator build)
+     - 28 s; about 30 s each (rerun); a few seconds to run
 
 Power manager
 -------------
@@ -363,6 +365,17 @@ The properties follow the marked write and the marked read:
   accepted, whatever the writes do, which is 24 clocks in the harness. This
   is the read bound T_read of the interface specification.
 
+The read bound is proved by k-induction of depth 26, two steps more than the
+bound, so the induction step only has to show that no marked read waits
+longer than the bound from any state the helper invariants allow. We needed
+two attempts. The first, with the helpers of the safety proofs only, failed
+the induction step with a state that cannot be reached: a bank that is off
+with reads queued for it, which held the marked read's lane skid until the
+bank came on. The helper that a bank with reads or writes in the scheduler
+stays on (``h_rd``) closed it. Before the read ages, the same property under
+a write rate rule had stayed undecided in abc pdr (frame 14 after 16
+minutes, on an earlier revision).
+
 The write bound is proved with a progress measure (``h_rank_wr``). While the
 marked write is in the staging queue, its wait plus twice its offset from the
 head, plus two while the pool is full, is at most 2 x StageDepth + 1, because
@@ -403,10 +416,11 @@ word reaches the pool with its age already at the limit. In the last run
 for a write and 15 for a read. Both simulation runs are part of
 ``make formal``.
 
-Cover statements reach a bank and the pool both at their drain marks (step
-10), a marked read answered after waiting more than 4 clocks for its bank
-(step 12), and a marked write on its bank port after waiting more than 8
-clocks (step 13). The cover task runs without the write rate rule.
+Cover statements reach a marked read on its bank port after waiting more
+than RdAgeLimit clocks (step 9), a bank and the pool both at their drain marks
+(step 10), a marked read answered after waiting more than 4 clocks for its
+bank (step 12), and a marked write on its bank port after waiting more than 8
+clocks (step 13).
 
 We checked that the properties can fail with deliberate test bugs, each
 applied to a copy of the RTL in the build folder, never in the product. The
@@ -423,6 +437,9 @@ first two ran as bounded checks (smtbmc yices) without the helper invariants:
      - ``p_rsp_time`` and ``p_rsp_word`` at step 10
    * - Old pool entries are not urgent (pdl_bsch_pool)
      - not caught on the harness and RTL of the full run, and not run again since: the simulation run saw a longest write wait of 21 clocks against the bound of 22, and a bounded formal check (abc bmc3), which needs 23 steps, reached step 17 and did not finish within 8 minutes. In an earlier run with 8 banks, before the latest scheduler change, ``a_wr_bound`` fired in simulation about 12,200 clocks in.
+
+These deliberate test bugs were run before the read ages and turns and have
+not been run again since.
 
 The write bound does not cover a bank that is off while its write waits, which
 the environment rules out. The proof leaves out reset in mid-traffic

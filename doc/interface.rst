@@ -530,7 +530,7 @@ writes take turns. A bank whose read went on its turn gets no turn in the next
 clock, so its urgent writes can go then. Reads of one bank leave in the order
 the bank received them.
 
-The bounds below use these constants. All but the last three are the same in
+The bounds below use these constants. All but the last two are the same in
 both builds.
 
 .. list-table::

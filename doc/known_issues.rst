@@ -27,9 +27,6 @@ Missed figures
    * - Unbounded progress proof for pdl_rc
      - progress checked in simulation only (``make -C formal rc-sim``, seed 7101: longest wait 33 of 40 clocks)
      - Order and the in-flight limit are proved unbounded by k-induction (``make formal``). The progress proof (abc pdr, ``make -C formal rc-open``) was stopped undecided at frame 12 after 6 minutes with the order helpers assumed, and an earlier run without them at frame 24 after 35 minutes.
-   * - Read bound of pdl_bsch
-     - 18 clocks at most in simulation (``make -C formal bsch-sim``, seed 7201)
-     - A read has no age, so reads of a bank are bounded only while the writes to that bank leave it clocks. The formal read bound, under a write rate of one word in two clocks, is undecided (``make -C formal bsch-open``, abc pdr stopped at frame 14 after 16 minutes).
 
 Failing tests
 -------------
@@ -90,8 +87,9 @@ Weaknesses
   normally reaches the packer.
 * The bank scheduler's simulation run does not catch a test bug that stops old
   write-pool entries from being urgent, because its traffic does not keep one
-  bank reading for long enough. The bounded formal check needs 23 steps and was
-  stopped at step 17.
+  bank reading for long enough. The bounded formal check needed 23 steps and
+  was stopped at step 17. Both were run before the read turns, which raised
+  the write bound of the harness to 34 clocks, and have not been run since.
 * pdl_rc: the path from ``rd_req_valid_i`` and ``rd_req_i`` to
   ``rd_req_ready_o`` is combinational (check, bank choice and grant), as the
   rule "ready only in the clock the bank grants" needs. It uses the input and

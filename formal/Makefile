@@ -6,12 +6,12 @@ VERILATOR ?= verilator
 # POWER MANAGER
 PWR_TASKS = prove cover
 
-.PHONY: all open pwr rc rc-open bsch bsch-open rc-sim bsch-sim bsch-sim-one clean
+.PHONY: all open pwr rc rc-open bsch rc-sim bsch-sim bsch-sim-one clean
 
 # The proofs that decide in a few minutes, the longest first. The others are in open.
 all: pwr bsch rc
 
-open: rc-open bsch-open
+open: rc-open
 
 pwr: $(addprefix pwr-,$(PWR_TASKS))
 
@@ -60,14 +60,11 @@ BSCH_RTL = $(addprefix $(ROOT)/rtl/,pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_b
            pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv)
 BSCH_TB  = bsch/pdl_bsch_formal.sv bsch/tb_pdl_bsch_formal.sv
 
-BSCH_TASKS = safe_pool bound_wr safe_wr safe_rd cover
-BSCH_OPEN  = bound_rd
+BSCH_TASKS = bound_rd safe_pool bound_wr safe_wr safe_rd cover
 
 bsch: $(addprefix bsch-,$(BSCH_TASKS)) bsch-sim bsch-sim-one
 
-bsch-open: $(addprefix bsch-,$(BSCH_OPEN))
-
-$(addprefix bsch-,$(BSCH_TASKS) $(BSCH_OPEN)): bsch-%:
+$(addprefix bsch-,$(BSCH_TASKS)): bsch-%:
 	mkdir -p $(BUILD_DIR)
 	cd bsch && $(SBY) -f -d $(BUILD_DIR)/bsch_$* bsch.sby $*
 
@@ -103,6 +100,6 @@ bsch-sim-one: $(BUILD_DIR)/bsch_sim_one/Vtb_pdl_bsch_formal
 clean:
 	rm -rf $(addprefix $(BUILD_DIR)/rc_,$(RC_TASKS) $(RC_OPEN)) $(BUILD_DIR)/rc_sim \
 	  $(BUILD_DIR)/rc_sim.build.log $(BUILD_DIR)/rc_sim.log \
-	  $(addprefix $(BUILD_DIR)/bsch_,$(BSCH_TASKS) $(BSCH_OPEN)) $(BUILD_DIR)/bsch_sim \
+	  $(addprefix $(BUILD_DIR)/bsch_,$(BSCH_TASKS)) $(BUILD_DIR)/bsch_sim \
 	  $(BUILD_DIR)/bsch_sim.build.log $(BUILD_DIR)/bsch_sim.log $(BUILD_DIR)/bsch_sim_one \
 	  $(BUILD_DIR)/bsch_sim_one.build.log $(BUILD_DIR)/bsch_sim_one.log

@@ -255,10 +255,10 @@ module pdl_bsch
   // A bank with an old read in its queue or at the head of a lane skid gets
   // turns on the return lane of its head read, one bank per lane and clock,
   // so that a full queue also drains for an old read outside it. Turns are
-  // chosen a clock ahead from
-  // registered state. A turn read goes first on its lane, and the pool leaves
-  // that bank's writes alone in that clock. A bank that has a turn gets none
-  // in the next clock, so old reads and urgent writes of one bank alternate.
+  // chosen a clock ahead from registered state. A turn read goes first on its
+  // lane, and the pool leaves that bank's writes alone in that clock. A bank
+  // that has a turn gets none in the next clock, so old reads and urgent
+  // writes of one bank alternate.
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_want;
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] turn_q;  // turn for the next clock, per lane
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] turn_valid;  // turn whose bank asks for that lane
@@ -316,7 +316,8 @@ module pdl_bsch
   // READ ISSUE AT NORMAL PRIORITY, ONE BANK PER RETURN LANE
   // A bank with urgent writes asks for its lane only at low priority, so that
   // it still reads when its write loses the pool's choice. Each lane arbiter
-  // also grants the requests without that mask on trial, for the pool.
+  // also grants the requests without that mask on trial, for the pool. A lane
+  // with a turn takes no other request.
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_req;
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_trial_req;
   logic [  NumRdLanes-1:0][Cfg.NumBanks-1:0] lane_normal_grant;

@@ -4,8 +4,6 @@ safe_wr
 safe_rd
 bound_wr
 bound_rd
-bound_rd_pdr
-bound_rd_bmc
 cover
 
 [options]
@@ -19,9 +17,6 @@ bound_wr: mode prove
 bound_wr: depth 2
 bound_rd: mode prove
 bound_rd: depth 26
-bound_rd_pdr: mode prove
-bound_rd_bmc: mode bmc
-bound_rd_bmc: depth 30
 cover: mode cover
 cover: depth 30
 
@@ -31,8 +26,6 @@ safe_wr: smtbmc yices
 safe_rd: smtbmc yices
 bound_wr: smtbmc yices
 bound_rd: smtbmc yices
-bound_rd_pdr: abc pdr
-bound_rd_bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
@@ -41,8 +34,6 @@ safe_wr: read_slang -D SYNTHESIS -D FORMAL --top pdl_bsch_formal pdl_pkg.sv pdl_
 safe_rd: read_slang -D SYNTHESIS -D FORMAL --top pdl_bsch_formal pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_bsch_arb.sv pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv pdl_bsch_formal.sv
 bound_wr: read_slang -D SYNTHESIS -D FORMAL --top pdl_bsch_formal pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_bsch_arb.sv pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv pdl_bsch_formal.sv
 bound_rd: read_slang -D SYNTHESIS -D FORMAL --top pdl_bsch_formal pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_bsch_arb.sv pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv pdl_bsch_formal.sv
-bound_rd_pdr: read_slang -D SYNTHESIS -D FORMAL --top pdl_bsch_formal pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_bsch_arb.sv pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv pdl_bsch_formal.sv
-bound_rd_bmc: read_slang -D SYNTHESIS -D FORMAL --top pdl_bsch_formal pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_bsch_arb.sv pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv pdl_bsch_formal.sv
 cover: read_slang -D SYNTHESIS -D FORMAL --top pdl_bsch_formal pdl_pkg.sv pdl_fifo.sv pdl_ram_1r1w.sv pdl_bsch_arb.sv pdl_bsch_bank.sv pdl_bsch_pool.sv pdl_bsch_ret.sv pdl_bsch.sv pdl_bsch_formal.sv
 prep -top pdl_bsch_formal
 safe_pool: chformal -assert -remove pdl_bsch_formal/p_* pdl_bsch_formal/h_rd pdl_bsch_formal/h_wr pdl_bsch_formal/h_rank_wr
@@ -53,11 +44,7 @@ safe_rd: chformal -assert2assume pdl_bsch_formal/h_pool
 bound_wr: chformal -assert -remove pdl_bsch_formal/p_rd_* pdl_bsch_formal/p_rsp_* pdl_bsch_formal/h_rd
 bound_wr: chformal -assert2assume pdl_bsch_formal/h_pool pdl_bsch_formal/h_wr pdl_bsch_formal/p_wr_once pdl_bsch_formal/p_wr_place
 bound_rd: chformal -assert -remove pdl_bsch_formal/p_wr_* pdl_bsch_formal/h_wr pdl_bsch_formal/h_rank_wr
-bound_rd_pdr: chformal -assert -remove pdl_bsch_formal/p_wr_* pdl_bsch_formal/h_wr pdl_bsch_formal/h_rank_wr
-bound_rd_bmc: chformal -assert -remove pdl_bsch_formal/p_wr_* pdl_bsch_formal/h_wr pdl_bsch_formal/h_rank_wr
 bound_rd: chformal -assert2assume pdl_bsch_formal/h_pool pdl_bsch_formal/h_rd pdl_bsch_formal/p_rd_once pdl_bsch_formal/p_rd_place pdl_bsch_formal/p_rsp_*
-bound_rd_pdr: chformal -assert2assume pdl_bsch_formal/h_pool pdl_bsch_formal/h_rd pdl_bsch_formal/p_rd_once pdl_bsch_formal/p_rd_place pdl_bsch_formal/p_rsp_*
-bound_rd_bmc: chformal -assert2assume pdl_bsch_formal/h_pool pdl_bsch_formal/h_rd pdl_bsch_formal/p_rd_once pdl_bsch_formal/p_rd_place pdl_bsch_formal/p_rsp_*
 
 [files]
 ../../rtl/pdl_pkg.sv

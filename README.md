@@ -97,7 +97,7 @@ the model's declarations.
 | Layout at 333 MHz, both corners, units of the small build | routed, no DRC, no negative slack | pdl_cmp: setup +1,395 ps, hold +54.7 ps (slow), +1,713 ps and +40.6 ps (fast); pdl_pwr: +1,103 ps and +71.7 ps (slow), +1,909 ps and +33.5 ps (fast); both routed with 0 DRC. pdl_loc_lane stops in clock tree synthesis (missed) | `make pnr` |
 | Reduced build `pdl_rfc_layout` | about 40,000 cells, laid out | 225,011 cells, not laid out (missed) | `make pnr` (`syn/synth.sh layout`) |
 | Gate-level checks on the reduced build's netlist | reset from X with every control output known; one top-level test | reset from X passes (3,852 checks); six top-level tests pass | `make pnr` (`dv/gate/run.sh`) |
-| Proofs at small sizes | exactly-once, in-order responses and the gating rule | proved unbounded: read cache order and in-flight limit, scheduler exactly-once delivery and write bound, power gating rule; undecided and listed: read cache progress, scheduler read bound; 6 min 44 s alone (9.9 CPU-minutes), 14 minutes beside the tests in `.ci/run` | `make formal` |
+| Proofs at small sizes | exactly-once, in-order responses and the gating rule | proved unbounded: read cache order and in-flight limit, scheduler exactly-once delivery, write bound and read bound, power gating rule; undecided and listed: read cache progress; 6 min 44 s alone (9.9 CPU-minutes), 14 minutes beside the tests in `.ci/run`, both before the scheduler's read proof was added (its part alone, `make -C formal -j 2 bsch`, in `doc/formal.rst`) | `make formal` |
 | Mutant table, 30 deliberate one-line test bugs | all killed, at most 2 waived | 26 killed, 2 waived as equivalent (M05, M12), 2 gone with their lines (M01, M03) | `make mutants` |
 | CI run time (`make ci`) | about 30 minutes on 8 cores | 22.2 minutes and 152 CPU-minutes on 8 cores, clean clone, empty compiler cache; a 2-core machine has not been tried | `.ci/run` |
 
@@ -109,10 +109,11 @@ Synthesis, layout and the open items are described in `doc/synthesis.rst`,
 `make formal` proves, at small sizes with SymbiYosys, the power manager's
 gating rule (abc pdr), the read cache's in-order responses and in-flight limit
 (k-induction, depths 4 and 8), and the bank scheduler's exactly-once delivery
-of a write and a read and its write bound (k-induction). The read cache's and
-the scheduler's properties also run as concurrent assertions in Verilator
-simulation harnesses; the power manager's proof has none. The read cache's progress and the
-scheduler's read bound are undecided and are kept in `make -C formal open`.
+of a write and a read, its write bound and its read bound (k-induction). The
+read cache's and the scheduler's properties also run as concurrent assertions
+in Verilator simulation harnesses, the scheduler's also with one write
+context; the power manager's proof has none. The read cache's progress is
+undecided and is kept in `make -C formal open`.
 
 ## Other targets
 

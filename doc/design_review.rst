@@ -149,7 +149,7 @@ that covers it.
      - A one-beat skid register in front of the compressor, so the ready comes from flops. The rate stays one beat per clock.
      - every write test on both builds; ``wr_rate``
    * - DR27
-     - A decoder core reads a picture that another core is still writing, behind the watermark, so the bank being read is the bank being written. Full-range blocks bring more words than the bank takes, its writes stay urgent at the drain mark, and a read has no age, so its reads wait until the picture is written: 20,389 clocks for a word read in ``rd_starve`` on the small build of the 1.0 RTL.
+     - A decoder core reads a picture that another core is still writing, behind the watermark, so the bank being read is the bank being written. Full-range blocks bring more words than the bank takes, its writes stay urgent at the drain mark, and a read has no age, so its reads wait until the picture is written: 20,389 clocks for a word read in ``rd_starve`` on the small build of the 1.0 RTL, and 19,893 on the large build.
      - high
      - Reads get ages from acceptance that saturate at RdAgeLimit (16). A bank with an old read takes turns with its urgent writes: a registered turn per return lane gives one old bank its lane in the next clock, the pool leaves that bank's writes out in that clock, and no bank has turns in two clocks in a row. The read bound is stated in the specification, and the write and commit bounds are revised for the clocks that turns take.
      - top-level ``rd_starve`` on both builds; the read bound proved at small size (``make formal``, task ``bsch-bound_rd``) and checked in the scheduler's simulation runs

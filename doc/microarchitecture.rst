@@ -172,9 +172,10 @@ leaves that bank's writes out of both of its choices. A turn whose bank no
 longer asks for that lane (its head read left by another path) is dropped. A
 bank never has turns in two clocks in a row, so old reads and urgent writes of
 a bank alternate, and a turn read never loses its lane, so a turn never
-leaves its bank idle. Everything that decides a turn is registered, and in
-the clock of the turn it only masks request vectors that the arbiters and
-the pool already read, so the issue path keeps its depth.
+leaves its bank idle. Everything that decides a turn is registered. In the
+clock of the turn it masks request vectors that the arbiters and the pool
+already read and adds one OR to each lane grant, so the issue path grows by
+about one gate. No synthesis has been run on this change yet.
 
 The pool's pick does not wait for the urgency mask of the read requests either.
 While an urgent write of a powered bank without a turn waits, the pick is the

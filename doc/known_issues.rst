@@ -57,6 +57,9 @@ Weaknesses
   large, to the return) is a worst case in which every bank holds old reads
   for one return lane, and the turn arbiter of a lane is round-robin over the
   banks, not oldest first. ``rd_starve`` sees 39 and 47 clocks at most.
+* pdl_bsch: the read ages and turns have not been synthesized. They add one
+  OR to each lane grant on the scheduler's issue path, which had +1,049.8 ps
+  (small) and +995.1 ps (large) before them (``make synth``).
 * pdl_bsch: while a bank has old reads, its urgent writes get at most every
   other clock. A bank read as fast as it is written then takes writes at about
   half the rate, so the write port runs at about half a beat per clock in

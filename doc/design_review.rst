@@ -147,3 +147,46 @@ that covers it.
      - medium
      - A one-beat skid register in front of the compressor, so the ready comes from flops. The rate stays one beat per clock.
      - every write test on both builds; ``wr_rate``
+
+Motion-compensation engine
+--------------------------
+
+The engine's plan was reviewed in the same way before its RTL was written.
+The reviewer read the requirements, the frame store's read-port
+specification and the plan, and worked cases in ordinary operation, at the
+limits, under errors and against the budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 28 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - MC1
+     - A bi-predicted 8x8 PU has an L0 vector with both fractions and an L1 vector with none. Pipe 0 needs seven window rows before its first output row while pipe 1 could emit row 0 at once, so the weighting pairs L1 row r with L0 row r - 7, or, if a stall of either pipe holds both, pipe 0's warm-up never ends.
+     - high
+     - Every job runs all its window rows through both filter stages, with the identity tap for a zero fraction, which gives exactly the standard's integer and one-dimensional results. A job's schedule then depends only on its shape, and the two pipes of a bi-predicted PU produce the same position in the same clock.
+     - bi-predicted PUs of every shape with every pairing of fraction kinds between the lists, every sample checked
+   * - MC2
+     - 8-bit content on a 0/255 edge at a two-dimensional half-sample position gives a vertical result of 33,150 (33,247 at 10 bits) and -16,830, and the integer path gives 16,320. With 14-bit predSamples or 16 bits throughout the result wraps, and the weighted sample clips to 0 instead of 255.
+     - high
+     - predSamples are 17 bits signed, the horizontal results 16 bits, the weight products 26 bits and the explicit bi-prediction sum 28 bits.
+     - directed extreme-content tests (checkerboards and steps of 0 and the largest sample at each fraction, both bit depths, weights at their limits); the reference model's self-test of the ranges
+   * - MC3
+     - The slot of a 64x64 bi-predicted PU is released while its reads wait. The Cr blocks come back as errors after about 330 luma beats have left unflagged. Holding the PU's output until every answer is in deadlocks, because a pipe buffers only part of the PU's blocks.
+     - medium
+     - A beat's error flag is the OR of the flags of the blocks its samples are computed from, and the last beat carries the PU's status. The specification states that earlier beats may leave unflagged.
+     - error answers at every position of a PU from the port model (standalone tests)
+   * - MC4
+     - A 16x16 PU walked in 8-column strips sends rows 0 to 15 of columns 0 to 7 before row 0 of columns 8 to 15, while the output is in raster order. A short output queue fills and the oldest pipe waits on its own data.
+     - medium
+     - The filter walks a raster of 8-sample segments, which is also the output order, and keeps its seven-row history in a RAM wrapper.
+     - output order checked in every test; PU widths 12, 24, 48 and 64
+   * - MC5
+     - Several decoder cores share one engine. Core 1's PU reads a row of a picture that core 0 is still writing, and its port is held at the watermark. Core 0's PUs for that row are queued behind it and never come out, so the row is never committed.
+     - high
+     - Commands of one engine finish in order, so a held read delays that engine until the row is committed. Cores that depend on each other's pictures get an engine each. The port count is a build parameter (2 to 8, even) and a 2-port build is provided. The specification states the contract.
+     - a read held at the port model while later commands wait (standalone)

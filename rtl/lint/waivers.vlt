@@ -4,3 +4,5 @@ lint_off -rule UNUSEDPARAM -file "*/pdl_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/pdl_pkg.sv"
 // The asynchronous reset also feeds the disable clause of the concurrent assertions.
 lint_off -rule SYNCASYNCNET
+// The engine's command and job field "explicit" is named by its interface specification, and Verilator renames the C++ symbol itself.
+lint_off -rule SYMRSVDWORD -file "*/pdl_mc_pkg.sv" -match "*explicit*"

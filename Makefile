@@ -45,6 +45,12 @@ content:
 test: content
 	$(MAKE) -C dv test JOBS=$(JOBS)
 
+# Motion-compensation engine tests, every list on every build
+.PHONY: test-mc
+
+test-mc:
+	$(MAKE) -C dv/mc test JOBS=$(JOBS) MC_BUILD=$(abspath $(BUILD_DIR))/mc
+
 # COVERAGE OF THE LAST TEST RUN
 coverage:
 	$(MAKE) -f dv/cov.mk coverage

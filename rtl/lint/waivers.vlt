@@ -6,3 +6,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/pdl_pkg.sv"
 lint_off -rule SYNCASYNCNET
 // The engine's command and job field "explicit" is named by its interface specification, and Verilator renames the C++ symbol itself.
 lint_off -rule SYMRSVDWORD -file "*/pdl_mc_pkg.sv" -match "*explicit*"
+// The engine's package constants serve every build, so each build leaves some unread.
+lint_off -rule UNUSEDPARAM -file "*/pdl_mc_pkg.sv"

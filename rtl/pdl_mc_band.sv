@@ -319,8 +319,10 @@ module pdl_mc_band
     end
   end
 
+  // The stage loads whenever a job is queued, not only on emit, to keep
+  // the emit decision off the enables of the wide line register.
   always_ff @(posedge clk_i) begin
-    if (emit) begin
+    if (!emit_job_empty) begin
       for (int j = 0; j < LineSamples; j++) begin
         line_q[j] <= rows_q[head_q][j/4].samples[4*plane_row[1:0]+2'(j%4)];
       end

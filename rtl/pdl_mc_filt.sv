@@ -385,7 +385,8 @@ module pdl_mc_filt
   logic        [   McSegW-1:0] in_last_seg;
   logic        [McWinRowW-1:0] in_last_row;
   int unsigned                 in_flight_q;
-  logic                        retire;
+  logic                        retire_out;
+  logic                        retire_fill;
   logic        [          7:0] job_tag_q;
   logic        [          7:0] c_job_tag;
   logic        [          7:0] shadow_q    [HistCols][HistRows];
@@ -393,8 +394,9 @@ module pdl_mc_filt
 
   assign in_last_seg = McSegW'((seg_i.info.w + McSizeW'(McLanes - 1)) >> 3) - McSegW'(1);
   assign in_last_row = McWinRowW'(seg_i.info.h) + McWinRowW'(is_chroma(seg_i.info.plane) ? 2 : 6);
-  assign retire = (pred_valid_o && pred_ready_i) || (advance && c_valid_q && !c_out_row);
-  assign c_job_tag = c_meta_q.first ? job_tag_q + 8'd1 : job_tag_q;
+  assign retire_out  = pred_valid_o && pred_ready_i;
+  assign retire_fill = advance && c_valid_q && !c_out_row;
+  assign c_job_tag   = c_meta_q.first ? job_tag_q + 8'd1 : job_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -404,7 +406,7 @@ module pdl_mc_filt
       in_flight_q <= 0;
       job_tag_q   <= '0;
     end else begin
-      in_flight_q <= in_flight_q + 32'(accept) - 32'(retire);
+      in_flight_q <= in_flight_q + 32'(accept) - 32'(retire_out) - 32'(retire_fill);
       if (accept) begin
         job_open_q <= !seg_i.last;
         if (seg_i.seg == in_last_seg) begin

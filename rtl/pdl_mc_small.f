@@ -4,6 +4,7 @@ rtl/pdl_fifo.sv
 rtl/pdl_ram_1r1w.sv
 rtl/pdl_ram_1rw.sv
 rtl/pdl_mc_cmd.sv
+rtl/pdl_mc_fetch_port.sv
 rtl/pdl_mc_fetch.sv
 rtl/pdl_mc_band.sv
 rtl/pdl_mc_filt.sv

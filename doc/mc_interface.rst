@@ -70,12 +70,13 @@ Clock and reset
 ---------------
 
 The engine has one clock (``clk_i``, 333 MHz) and one active-low asynchronous
-reset (``rst_ni``). While reset is asserted ``cmd_ready_o``,
-``rd_req_valid_o``, ``out_valid_o``, ``pslverr_o`` and ``irq_o`` are low,
-``rd_rsp_ready_o`` is low and ``pready_o`` is high. In the first clock after
-reset ends every port can take a transfer (a command needs CTRL.ENABLE set
-first). Reset discards every command, fetched block and beat, and returns the
-registers to their reset values.
+reset (``rst_ni``). No port takes a transfer while ``rst_ni`` is low or in
+the first clock after it rises: ``cmd_ready_o``, ``rd_req_valid_o``,
+``rd_rsp_ready_o``, ``out_valid_o``, ``pslverr_o`` and ``irq_o`` are low, and
+an APB access in that time is ignored although ``pready_o`` is high. From the
+second clock edge after reset every port works normally (a command also needs
+CTRL.ENABLE set). Reset discards every command, fetched block and beat, and
+returns the registers to their reset values.
 
 The engine and the memory it reads share one reset. Resetting the engine
 while the memory still has answers in flight for it, or the memory alone,
@@ -395,7 +396,8 @@ The engine in turn:
   ``y`` below PH / 4, ``plane`` 0 to 2), with the predicting list's slot;
 * keeps each request valid and unchanged until the port accepts it;
 * has at most 32 requests in flight per port (accepted and not yet answered);
-* keeps ``rd_rsp_ready_o`` high at all times outside reset, because every
+* keeps ``rd_rsp_ready_o`` high from the second clock edge after reset,
+  because every
   request is made only when its answer has room in the engine.
 
 For each list and plane, the engine reads the blocks of the clamped window

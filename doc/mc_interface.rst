@@ -397,8 +397,8 @@ The engine in turn:
 * keeps each request valid and unchanged until the port accepts it;
 * has at most 32 requests in flight per port (accepted and not yet answered);
 * keeps ``rd_rsp_ready_o`` high from the second clock edge after reset,
-  because every
-  request is made only when its answer has room in the engine.
+  because every request is made only when its answer has room in the
+  engine.
 
 For each list and plane, the engine reads the blocks of the clamped window
 (block columns clamp(ox, 0, PW - 1) / 4 to clamp(ox + W + T - 2, 0, PW - 1) / 4

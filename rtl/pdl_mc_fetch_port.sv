@@ -40,18 +40,9 @@ module pdl_mc_fetch_port
   localparam int unsigned ReqCountW = $clog2(ReqDepth + 1);
   localparam int unsigned BlkW = $bits(pdl_mc_blk_t);
 
-  // Answers are only accepted from the first clock after reset
-  logic live_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-  assign rd_rsp_ready_o = live_q;
+  // Ready follows the reset input itself, because a flop would only rise
+  // at the end of the first clock after reset and refuse that clock.
+  assign rd_rsp_ready_o = rst_ni;
 
   // REQUEST QUEUE
   logic                 req_full;
@@ -212,8 +203,8 @@ module pdl_mc_fetch_port
   a_prefetch_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(prefetch_count_q) + 32'(reading_q) <= PrefetchDepth);
-  a_ready_after_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) live_q |-> rd_rsp_ready_o);
+  a_answer_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_i |-> rd_rsp_ready_o);
 `endif
 
 endmodule

@@ -260,6 +260,10 @@ module tb_pdl_mc_front;
         hold_left[p] = 0;
       end
     end else begin
+      if (rd_rsp_ready != '1) begin
+        $error("answer ready low outside reset: %b", rd_rsp_ready);
+        errors++;
+      end
       for (int p = 0; p < Ports; p++) begin
         if (rd_rsp_valid[p] && !rd_rsp_ready[p]) begin
           $error("port %0d: answer refused", p);

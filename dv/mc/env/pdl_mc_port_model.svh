@@ -146,6 +146,9 @@ class pdl_mc_port_model;
     requests[port]++;
     if (log_requests) request_log[port].push_back(request);
     in_flight[port].push_back(item);
+    if (in_flight[port].size() > 32)
+      violation(too_many_in_flight, $sformatf("port %0d: %0d requests in flight", port,
+                                              in_flight[port].size()));
   endfunction
 
   // ONE CLOCK
@@ -176,9 +179,6 @@ class pdl_mc_port_model;
         waiting[p] = vif.req_valid_q[p] && !vif.req_ready_q[p];
         waiting_request[p] = vif.req_q[p];
 
-        if (in_flight[p].size() > 32)
-          violation(too_many_in_flight, $sformatf("port %0d: %0d requests in flight", p,
-                                                  in_flight[p].size()));
         if (in_flight[p].size() > most_in_flight[p]) most_in_flight[p] = in_flight[p].size();
       end
     end

@@ -6,8 +6,9 @@ class pdl_mc_env;
   longint unsigned budget;
   string           content_dir;
 
-  pdl_mc_ref_model   model;
-  pdl_mc_port_model  ports;
+  pdl_mc_ref_model    model;
+  pdl_mc_port_model   ports;
+  pdl_mc_read_checker reads;
   pdl_mc_apb_driver  apb;
   pdl_mc_scoreboard  scoreboard;
   pdl_mc_cmd_driver  cmd;
@@ -27,7 +28,8 @@ class pdl_mc_env;
     ports = new(port_vif, NumPorts, model);
     ports.set_geometry(Cfg.MaxWidth, Cfg.MaxHeight);
     apb = new(vif);
-    scoreboard = new(model);
+    reads = new(port_vif, model);
+    scoreboard = new(model, reads);
     cmd = new(vif, scoreboard);
     out = new(vif, scoreboard);
     gen = new(Cfg.MaxWidth, Cfg.MaxHeight);
@@ -38,6 +40,7 @@ class pdl_mc_env;
     forever begin
       @(negedge vif.clk_i);
       pdl_mc_log::cycle++;
+      reads.step();
       if (vif.rst_n) begin
         cmd.step();
         out.step();
@@ -66,6 +69,7 @@ class pdl_mc_env;
     cmd.flush();
     out.idle();
     scoreboard.restart();
+    reads.restart();
     scoreboard.pic_width = Cfg.MaxWidth;
     scoreboard.pic_height = Cfg.MaxHeight;
     scoreboard.bit_depth = 8;
@@ -75,6 +79,7 @@ class pdl_mc_env;
     repeat (cycles) @(negedge vif.clk_i);
     @(posedge vif.clk_i);
     #0.2 vif.rst_n = 1;
+    reads.restart();
   endtask
 
   task wait_cycles(int unsigned cycles);
@@ -152,13 +157,15 @@ class pdl_mc_env;
     if (scoreboard.expected.size() != 0)
       pdl_mc_log::error($sformatf("%0d expected beats never left the engine",
                                   scoreboard.expected.size()));
+    if (scoreboard.expected.size() == 0) reads.final_check();
     if (model.range_errors != 0 || model.usage_errors != 0)
       pdl_mc_log::error($sformatf("reference model: %0d range errors, %0d usage errors",
                                   model.range_errors, model.usage_errors));
     violations = ports.report();
     if (violations != 0)
       pdl_mc_log::error($sformatf("%0d read port violations", violations));
-    pdl_mc_log::info($sformatf("%s: %s", test_name, scoreboard.summary()));
+    pdl_mc_log::info($sformatf("%s: %s, %0d block reads checked in order", test_name,
+                               scoreboard.summary(), reads.blocks_checked));
     pdl_mc_log::info($sformatf(
                      "%s: %0d command stall clocks, %0d output held clocks, first-beat latency min %0d max %0d mean %0.1f",
                      test_name, cmd.stall_cycles, out.held_cycles,

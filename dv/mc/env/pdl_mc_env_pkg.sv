@@ -8,6 +8,7 @@ package pdl_mc_env_pkg;
   `include "pdl_mc_log.svh"
   `include "pdl_mc_port_model.svh"
   `include "pdl_mc_apb_driver.svh"
+  `include "pdl_mc_read_checker.svh"
   `include "pdl_mc_scoreboard.svh"
   `include "pdl_mc_cmd_driver.svh"
   `include "pdl_mc_out_monitor.svh"

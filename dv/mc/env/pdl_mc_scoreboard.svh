@@ -1,6 +1,7 @@
 class pdl_mc_scoreboard;
-  pdl_mc_ref_model  model;
-  pdl_mc_exp_beat_t expected[$];
+  pdl_mc_ref_model    model;
+  pdl_mc_read_checker reads;
+  pdl_mc_exp_beat_t   expected[$];
 
   // Geometry and bit depth as the engine holds them
   int unsigned pic_width = Cfg.MaxWidth;
@@ -11,6 +12,8 @@ class pdl_mc_scoreboard;
   longint unsigned accept_cycles[$];  // commands whose first beat has not left
   bit              first_pending = 1;  // the next beat starts a command
   longint unsigned first_accept_cycle = 0;
+  bit              batch_armed = 0;  // the next command starts a measured batch
+  longint unsigned batch_start_cycle = 0;
   longint unsigned last_beat_cycle = 0;
   int unsigned     latency_min = '1;
   int unsigned     latency_max = 0;
@@ -36,8 +39,9 @@ class pdl_mc_scoreboard;
   int unsigned fail_id = 0;
   int unsigned fail_status = 0;
 
-  function new(pdl_mc_ref_model model);
+  function new(pdl_mc_ref_model model, pdl_mc_read_checker reads);
     this.model = model;
+    this.reads = reads;
   endfunction
 
   // A reset of the engine empties it
@@ -57,11 +61,16 @@ class pdl_mc_scoreboard;
   function void command(pdl_mc_cmd_t cmd);
     pdl_mc_exp_beat_t beats_of_cmd[$];
     model.expect_beats(cmd, pic_width, pic_height, bit_depth, beats_of_cmd);
+    reads.command(cmd, pic_width, pic_height, bit_depth);
     if (beats_of_cmd.size() == 0) begin
       pdl_mc_log::error($sformatf("model gives no beat for command id %0d", cmd.id));
       return;
     end
     if (commands == 0) first_accept_cycle = pdl_mc_log::cycle;
+    if (batch_armed) begin
+      batch_armed = 0;
+      batch_start_cycle = pdl_mc_log::cycle;
+    end
     commands++;
     if (beats_of_cmd[0].status == McIllegal) illegal_commands++;
     else luma_samples += cmd.w * cmd.h;

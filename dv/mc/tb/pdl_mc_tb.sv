@@ -78,18 +78,19 @@ module pdl_mc_tb;
   );
 
   // PORT RULES IN RESET
+  // No port takes a transfer in reset or in the first clock after it
   always @(posedge clk) begin
-    if (!tb.rst_n) begin
-      if (tb.cmd_ready) pdl_mc_log::error("cmd_ready_o high in reset");
-      if (port.req_valid[NumPorts-1:0] != '0) pdl_mc_log::error("rd_req_valid_o high in reset");
-      if (port.rsp_ready[NumPorts-1:0] != '0) pdl_mc_log::error("rd_rsp_ready_o high in reset");
-      if (tb.out_valid) pdl_mc_log::error("out_valid_o high in reset");
-      if (tb.pslverr) pdl_mc_log::error("pslverr_o high in reset");
-      if (tb.irq) pdl_mc_log::error("irq_o high in reset");
-      if (!tb.pready) pdl_mc_log::error("pready_o low in reset");
-    end else begin
-      if (!tb.pready) pdl_mc_log::error("pready_o low outside reset");
+    if (!tb.rst_n || !tb.rst_n_q) begin
+      if (tb.cmd_ready) pdl_mc_log::error("cmd_ready_o high in reset or the clock after it");
+      if (port.req_valid[NumPorts-1:0] != '0)
+        pdl_mc_log::error("rd_req_valid_o high in reset or the clock after it");
+      if (port.rsp_ready[NumPorts-1:0] != '0)
+        pdl_mc_log::error("rd_rsp_ready_o high in reset or the clock after it");
+      if (tb.out_valid) pdl_mc_log::error("out_valid_o high in reset or the clock after it");
+      if (tb.pslverr) pdl_mc_log::error("pslverr_o high in reset or the clock after it");
+      if (tb.irq) pdl_mc_log::error("irq_o high in reset or the clock after it");
     end
+    if (!tb.pready) pdl_mc_log::error("pready_o low");
   end
 
   // ENABLE SHADOW
@@ -121,6 +122,10 @@ module pdl_mc_tb;
           tb.paddr inside {12'h010, 12'h014, 12'h018})
         pdl_mc_log::error($sformatf("cmd_ready_o high in the access phase of a write to 0x%03h",
                                     tb.paddr));
+      if (tb.psel && tb.penable && tb.pwrite && tb.paddr inside {12'h010, 12'h014, 12'h018} &&
+          unfinished != 0 && !tb.pslverr)
+        pdl_mc_log::error($sformatf("write to 0x%03h taken with %0d commands unfinished",
+                                    tb.paddr, unfinished));
       if (tb.psel && tb.penable && !tb.pwrite && tb.paddr == 12'h00C && !tb.pslverr &&
           tb.prdata[0] != (unfinished == 0))
         pdl_mc_log::error($sformatf("STATUS.IDLE read %0b with %0d commands unfinished",

@@ -39,8 +39,35 @@ class pdl_mc_test_base;
     return cmd;
   endfunction
 
-  // A random vector with the given quarter-sample fractions
-  function int mv_with_frac(int unsigned frac, int unsigned range = 64);
-    return 4 * (int'($urandom_range(2 * range)) - int'(range)) + int'(frac);
+  // VECTORS
+  // A vector component with the given fraction, within range samples of the PU
+  function int mv_with_frac(int unsigned frac, int unsigned range = 32, int unsigned unit = 4);
+    return int'(unit) * (int'($urandom_range(2 * range)) - int'(range)) + int'(frac);
   endfunction
+
+  // Fraction kinds: 0 integer, 1 horizontal only, 2 vertical only, 3 both
+  function void mv_of_kind(int unsigned kind, output int mv_x, output int mv_y);
+    mv_x = mv_with_frac(kind[0] ? $urandom_range(1, 3) : 0);
+    mv_y = mv_with_frac(kind[1] ? $urandom_range(1, 3) : 0);
+  endfunction
+
+  function void random_position(int unsigned w, int unsigned h, output int unsigned x,
+                                output int unsigned y);
+    x = 4 * $urandom_range((env.scoreboard.pic_width - w) / 4);
+    y = 4 * $urandom_range((env.scoreboard.pic_height - h) / 4);
+  endfunction
+
+  // Traffic shape of the random tests
+  function void random_timing();
+    env.ports.set_random(1, 40);
+    env.ports.set_stalls(75);
+    env.out.ready_percent = 70;
+    env.cmd.gap_percent = 10;
+  endfunction
+
+  // Commands kept below this many outstanding beats, so that the model's queue stays short
+  task throttle(int unsigned beats = 4000);
+    while (env.scoreboard.expected.size() + 64 * env.cmd.queue.size() > beats)
+      env.wait_cycles(16);
+  endtask
 endclass

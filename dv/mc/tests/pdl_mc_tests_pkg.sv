@@ -7,11 +7,20 @@ package pdl_mc_tests_pkg;
 
   `include "pdl_mc_test_base.svh"
   `include "pdl_mc_basic_tests.svh"
+  `include "pdl_mc_stress_tests.svh"
+  `include "pdl_mc_reg_tests.svh"
+  `include "pdl_mc_rate_tests.svh"
 
   task automatic run_test(pdl_mc_env env);
     pdl_mc_basic_tests basic = new(env);
+    pdl_mc_stress_tests stress = new(env);
+    pdl_mc_reg_tests regs = new(env);
+    pdl_mc_rate_tests rates = new(env);
     bit found;
     basic.run(found);
+    if (!found) stress.run(found);
+    if (!found) regs.run(found);
+    if (!found) rates.run(found);
     if (found) return;
     pdl_mc_log::error($sformatf("unknown test %s", env.test_name));
   endtask

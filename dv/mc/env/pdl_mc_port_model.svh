@@ -29,6 +29,7 @@ class pdl_mc_port_model;
   bit              waiting[8];  // valid and not accepted at the last edge
   pdl_rd_req_t     waiting_request[8];
   longint unsigned cycle = 0;  // rising edges seen
+  bit              reset_last = 1;  // reset at the previous rising edge
 
   // COUNTS
   longint unsigned requests[8];
@@ -49,7 +50,7 @@ class pdl_mc_port_model;
   longint unsigned valid_dropped = 0;
   longint unsigned request_changed = 0;
   longint unsigned outside_plane = 0;
-  longint unsigned valid_in_reset = 0;
+  longint unsigned valid_in_reset = 0;  // also in the first clock after reset
   int unsigned     messages = 0;
 
   function new(virtual pdl_mc_port_if vif, int unsigned num_ports, pdl_mc_ref_model model);
@@ -154,9 +155,11 @@ class pdl_mc_port_model;
   // ONE CLOCK
   function void step();
     cycle++;
-    if (!vif.rst_n_q) begin
+    // No port takes a transfer in reset or in the first clock after it
+    if (!vif.rst_n_q || reset_last) begin
       for (int p = 0; p < int'(num_ports); p++) begin
-        if (vif.req_valid_q[p]) violation(valid_in_reset, $sformatf("port %0d: request valid in reset", p));
+        if (vif.req_valid_q[p])
+          violation(valid_in_reset, $sformatf("port %0d: request valid in reset or the clock after it", p));
         in_flight[p].delete();
         waiting[p] = 0;
       end
@@ -167,7 +170,7 @@ class pdl_mc_port_model;
           answers[p]++;
         end
         if (!vif.rsp_ready_q[p])
-          violation(response_not_ready, $sformatf("port %0d: response ready low outside reset", p));
+          violation(response_not_ready, $sformatf("port %0d: response ready low after reset", p));
 
         if (waiting[p] && !vif.req_valid_q[p])
           violation(valid_dropped, $sformatf("port %0d: request valid dropped before acceptance", p));
@@ -182,6 +185,7 @@ class pdl_mc_port_model;
         if (in_flight[p].size() > most_in_flight[p]) most_in_flight[p] = in_flight[p].size();
       end
     end
+    reset_last = !vif.rst_n_q;
     drive();
   endfunction
 

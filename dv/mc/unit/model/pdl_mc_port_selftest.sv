@@ -175,7 +175,7 @@ module pdl_mc_port_selftest;
                                                 port_model.violations));
 
     // VIOLATIONS
-    // Each one below must be counted exactly once, seven in all
+    // Each one below must be counted exactly once, eight in all
     $display("pdl_mc_port_selftest: the protocol errors reported next are made on purpose");
     port_model.set_fixed(2000);
     port_model.add_hold(0, port_model.cycle + 1, 100);
@@ -244,10 +244,18 @@ module pdl_mc_port_selftest;
     port.req_valid = '0;
     @(posedge clk);
     @(negedge clk);
-    check(port_model.valid_in_reset == 1, $sformatf("valid in reset counted %0d times",
+    #2;
+    rst_n = 1;
+    port.req_valid[1] = 1;  // in the first clock after reset
+    @(posedge clk);
+    #2;
+    port.req_valid = '0;
+    @(posedge clk);
+    @(negedge clk);
+    check(port_model.valid_in_reset == 2, $sformatf("valid in reset counted %0d times",
                                                     port_model.valid_in_reset));
     check(port_model.idle(), "reset empties the ports");
-    check(port_model.violations == 7, $sformatf("%0d violations, expected 7", port_model.violations));
+    check(port_model.violations == 8, $sformatf("%0d violations, expected 8", port_model.violations));
     void'(port_model.report());
 
     $display("pdl_mc_port_selftest: %0d checks, %0d failures", checks, failures);

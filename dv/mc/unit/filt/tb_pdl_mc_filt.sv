@@ -593,6 +593,12 @@ module tb_pdl_mc_filt;
       "rate_uni": begin
         for (int n = 0; n < pus; n++) add_pu(n % 2, 0, 0, -1);
       end
+      // Reset in traffic, then a fresh run from whatever the history holds
+      "reset": begin
+        gap_pct  = 10;
+        hold_pct = 20;
+        for (int n = 0; n < 20; n++) add_pu($urandom_range(2), $urandom_range(7), 3, -1);
+      end
       default: begin
         $display("FAIL: unknown test %s", test_name);
         $finish;
@@ -602,6 +608,19 @@ module tb_pdl_mc_filt;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
+
+    if (test_name == "reset") begin
+      repeat (rnd(500, 3000)) @(posedge clk);
+      #0.5 rst_n = 1'b0;
+      for (int p = 0; p < McPipes; p++) begin
+        seg_q[p].delete();
+        pred_q[p].delete();
+        beat_q[p].delete();
+      end
+      for (int n = 0; n < pus; n++) add_pu($urandom_range(2), $urandom_range(7), 3, -1);
+      repeat (2) @(posedge clk);
+      #0.5 rst_n = 1'b1;
+    end
 
     cycles = 0;
     while (!idle() && cycles < Watchdog) begin

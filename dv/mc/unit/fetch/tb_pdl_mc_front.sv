@@ -19,6 +19,7 @@ module tb_pdl_mc_front;
   bit          mid_reset;
   bit          heavy_mix;
   bit          tiny;  // PUs of 4 and 8 samples
+  bit          narrow;  // 4x8 PUs in the heavy mix
 
   logic        clk = 1'b0;
   logic        rst_n;
@@ -122,7 +123,7 @@ module tb_pdl_mc_front;
     end
     if (heavy_mix) begin
       plane = int'(jobs_sent % 3);
-      w = 8;
+      w = narrow ? 4 : 8;
       h = 8;
       pic_w = 1920;
       pic_h = 1088;
@@ -451,8 +452,9 @@ module tb_pdl_mc_front;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("jobs=%d", num_jobs)) num_jobs = 400;
     void'($urandom(seed));
-    ideal = (mode == "ideal" || mode == "heavy");
-    heavy_mix = (mode == "heavy");
+    ideal = (mode == "ideal" || mode == "heavy" || mode == "narrow");
+    heavy_mix = (mode == "heavy" || mode == "narrow");
+    narrow = (mode == "narrow");
     tiny = (mode == "tiny");
     inject_errors = (mode == "errors");
     long_holds = (mode == "hold");
@@ -501,10 +503,11 @@ module tb_pdl_mc_front;
     if (heavy_mix) begin
       real per_sample;
       per_sample = real'(last_seg_cycle - first_seg_cycle + 1) / real'(luma_samples);
-      $display("heavy mix: %0d segments in %0d clocks, %0.3f clocks per luma sample", segs_seen,
+      $display("%s mix: %0d segments in %0d clocks, %0.3f clocks per luma sample", mode, segs_seen,
                last_seg_cycle - first_seg_cycle + 1, per_sample);
-      if (per_sample > 0.669) begin
-        $error("clocks per luma sample %0.3f over 0.669", per_sample);
+      // A 4x8 PU is uni-predicted and the other pipe takes the CU's other PU
+      if (per_sample > (narrow ? 2 * 0.669 : 0.669)) begin
+        $error("clocks per luma sample %0.3f over the limit", per_sample);
         errors++;
       end
     end

@@ -2,7 +2,7 @@ class pdl_mc_apb_driver;
   virtual pdl_mc_tb_if vif;
   semaphore            lock;
   longint unsigned     transfers = 0;
-  longint unsigned     last_access_cycle = 0;  // clock of the last access phase
+  longint unsigned     access_edge = 0;  // edge that ended the last access phase
 
   function new(virtual pdl_mc_tb_if vif);
     this.vif = vif;
@@ -34,7 +34,7 @@ class pdl_mc_apb_driver;
     @(negedge vif.clk_i);
     vif.penable = 1;
     @(negedge vif.clk_i);
-    last_access_cycle = pdl_mc_log::cycle - 1;
+    access_edge = vif.edge_q;
     if (!vif.apb_done_q) pdl_mc_log::error($sformatf("APB: no PREADY at 0x%03h", addr));
     rdata = vif.prdata_q;
     slverr = vif.pslverr_q;

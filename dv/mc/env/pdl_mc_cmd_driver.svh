@@ -6,6 +6,7 @@ class pdl_mc_cmd_driver;
   int unsigned gap_percent = 0;  // chance of an idle clock before a command
 
   longint unsigned accepted = 0;
+  longint unsigned accept_edges[$];  // clocks of the acceptances
   longint unsigned stall_cycles = 0;
 
   function new(virtual pdl_mc_tb_if vif, pdl_mc_scoreboard scoreboard);
@@ -36,6 +37,7 @@ class pdl_mc_cmd_driver;
   function void step();
     if (vif.cmd_fire_q && vif.cmd_valid) begin
       accepted++;
+      accept_edges.push_back(vif.edge_q);
       scoreboard.command(queue.pop_front());
       vif.cmd_valid = 0;
     end else if (vif.cmd_stall_q) begin

@@ -44,6 +44,7 @@ interface pdl_mc_tb_if (
   logic [ApbDataW-1:0] prdata_q;
   logic                pslverr_q;
   logic                irq_q;
+  longint unsigned     edge_q = 0;  // rising edges so far, numbering the clock each one ends
 
   always @(posedge clk_i) begin
     rst_n_q     <= rst_n;
@@ -57,5 +58,6 @@ interface pdl_mc_tb_if (
     prdata_q    <= prdata;
     pslverr_q   <= pslverr;
     irq_q       <= irq;
+    edge_q      <= edge_q + 1;
   end
 endinterface

@@ -195,6 +195,42 @@ class pdl_mc_reg_tests extends pdl_mc_test_base;
     return total;
   endfunction
 
+  function longint unsigned events_between(ref longint unsigned edges[$],
+                                           input longint unsigned first, longint unsigned last);
+    longint unsigned total = 0;
+    foreach (edges[i]) if (edges[i] >= first && edges[i] <= last) total++;
+    return total;
+  endfunction
+
+  // A read at clock n returns the events up to clock n - 2, and a clear at clock m loses the
+  // events of clocks m - 1 and m
+  task counter_timing();
+    logic [31:0] value;
+    longint unsigned cleared, read_at, expected;
+    env.out.log_held = 1;
+    for (int n = 0; n < 30; n++) env.send(env.gen.random_legal());
+    env.wait_cycles(100);
+    env.apb.write(McRegCntClear, 1);
+    cleared = env.apb.access_edge;
+    for (int n = 0; n < 12; n++) begin
+      env.wait_cycles($urandom_range(30));
+      env.apb.read(McRegCntOutHeld, value);
+      read_at = env.apb.access_edge;
+      expected = events_between(env.out.held_edges, cleared + 1, read_at - 2);
+      if (value != expected)
+        pdl_mc_log::error($sformatf("CNT_OUT_HELD read at clock %0d is %0d, expected %0d (clear at clock %0d)",
+                                    read_at, value, expected, cleared));
+      env.apb.read(McRegCntCommands, value);
+      read_at = env.apb.access_edge;
+      expected = events_between(env.cmd.accept_edges, cleared + 1, read_at - 2);
+      if (value != expected)
+        pdl_mc_log::error($sformatf("CNT_COMMANDS read at clock %0d is %0d, expected %0d (clear at clock %0d)",
+                                    read_at, value, expected, cleared));
+    end
+    env.wait_done();
+    env.out.log_held = 0;
+  endtask
+
   task counters();
     longint unsigned commands0, blocks0, errors0, held0;
     logic [31:0] wait_before, wait_after;
@@ -227,6 +263,7 @@ class pdl_mc_reg_tests extends pdl_mc_test_base;
     check_counters(env.scoreboard.commands - commands0, blocks_requested() - blocks0,
                    env.ports.error_answers - errors0, env.out.held_cycles - held0, "after the second run");
     env.model.clear_error_blocks();
+    counter_timing();
 
     // A held block makes a pipe wait for at least most of the hold
     env.ports.set_ideal();
@@ -244,6 +281,18 @@ class pdl_mc_reg_tests extends pdl_mc_test_base;
   endtask
 
   // INTERRUPTS AND FAIL_ID
+  // irq_o follows IRQ_STATUS and IRQ_ENABLE one clock late: after a write whose access
+  // phase ends at edge n, the clock ending at n + 1 still shows the old level
+  task check_irq_edge(bit old_level, bit new_level, string when);
+    longint unsigned written = env.apb.access_edge;
+    while (env.vif.edge_q < written + 1) env.wait_cycles(1);
+    if (env.vif.irq_q !== old_level)
+      pdl_mc_log::error($sformatf("irq_o %b in the clock after %s, expected %b", env.vif.irq_q, when, old_level));
+    env.wait_cycles(1);
+    if (env.vif.irq_q !== new_level)
+      pdl_mc_log::error($sformatf("irq_o %b two clocks after %s, expected %b", env.vif.irq_q, when, new_level));
+  endtask
+
   task check_irq(bit expected, string when);
     env.wait_cycles(2);
     if (env.vif.irq !== expected)
@@ -274,6 +323,7 @@ class pdl_mc_reg_tests extends pdl_mc_test_base;
     env.apb.write(McRegIrqEnable, 2);
     check_irq(0, "with only READ_ERR enabled");
     env.apb.write(McRegIrqEnable, 1);
+    check_irq_edge(0, 1, "enabling CMD_ERR");
     check_irq(1, "with CMD_ERR pending and enabled");
 
     // A second failure keeps the first record
@@ -286,6 +336,7 @@ class pdl_mc_reg_tests extends pdl_mc_test_base;
 
     // Clearing CMD_ERR drops irq; READ_ERR still pending but not enabled
     env.apb.write(McRegIrqStatus, 1);
+    check_irq_edge(1, 0, "clearing CMD_ERR");
     env.apb.check(McRegIrqStatus, 2, "IRQ_STATUS after clearing CMD_ERR");
     check_irq(0, "after clearing CMD_ERR");
     env.apb.write(McRegIrqEnable, 3);

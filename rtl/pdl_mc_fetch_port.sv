@@ -40,9 +40,18 @@ module pdl_mc_fetch_port
   localparam int unsigned ReqCountW = $clog2(ReqDepth + 1);
   localparam int unsigned BlkW = $bits(pdl_mc_blk_t);
 
-  // Ready follows the reset input itself, because a flop would only rise
-  // at the end of the first clock after reset and refuse that clock.
-  assign rd_rsp_ready_o = rst_ni;
+  // No answer is taken in the first clock after reset
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign rd_rsp_ready_o = live_q;
 
   // REQUEST QUEUE
   logic                 req_full;

@@ -252,6 +252,12 @@ module tb_pdl_mc_front;
     return rsp;
   endfunction
 
+  bit was_live;
+
+  always @(posedge clk) begin
+    was_live <= rst_n;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_req_ready <= '0;
@@ -261,8 +267,10 @@ module tb_pdl_mc_front;
         hold_left[p] = 0;
       end
     end else begin
-      if (rd_rsp_ready != '1) begin
-        $error("answer ready low outside reset: %b", rd_rsp_ready);
+      // Answers are refused in the first clock after reset and taken from then on
+      if (rd_rsp_ready != (was_live ? '1 : '0)) begin
+        $error("answer ready %b %0s the first clock after reset", rd_rsp_ready,
+               was_live ? "after" : "in");
         errors++;
       end
       for (int p = 0; p < Ports; p++) begin

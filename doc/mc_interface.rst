@@ -289,8 +289,8 @@ With shift1 = BD - 8, for output (i, j) of a W x H plane PU:
   t(i, r) = (sum over k of tapH(fx, k) * win(i + k, r)) >> shift1;
 * vertical: p(i, j) = (sum over k of tapV(fy, k) * t(i, j + k)) >> 6.
 
-t fits 16 bits signed. p is a 17-bit signed predSample (-16,830 to 33,247
-at the extremes). For each fraction pair these equal the standard's results:
+t fits 16 bits signed. p is a 17-bit signed predSample (-16,830 to 33,150
+at 8 bits and -16,880 to 33,247 at 10 bits at the extremes). For each fraction pair these equal the standard's results:
 both fractions zero gives ref << (14 - BD), one zero fraction gives the
 one-dimensional result, and two non-zero fractions the two-dimensional one.
 

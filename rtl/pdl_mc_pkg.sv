@@ -13,6 +13,8 @@ package pdl_mc_pkg;
     int unsigned MaxWidth;       // luma samples
     int unsigned MaxHeight;      // luma lines
     int unsigned PortFifoDepth;  // answers per read port
+    // A pipe that is not at the head of the order holds a whole small PU
+    // (16 beats of a 4x8 PU) so that it keeps filtering meanwhile.
     int unsigned OutFifoDepth;   // beats per pipe
     int unsigned OrderDepth;     // commands in flight
     int unsigned JobDepth;       // jobs queued per pipe
@@ -24,7 +26,7 @@ package pdl_mc_pkg;
       MaxWidth: 1920,
       MaxHeight: 1088,
       PortFifoDepth: 40,
-      OutFifoDepth: 8,
+      OutFifoDepth: 16,
       OrderDepth: 16,
       JobDepth: 6
   };
@@ -35,7 +37,7 @@ package pdl_mc_pkg;
       MaxWidth: 3840,
       MaxHeight: 2176,
       PortFifoDepth: 40,
-      OutFifoDepth: 8,
+      OutFifoDepth: 16,
       OrderDepth: 16,
       JobDepth: 6
   };
@@ -47,7 +49,7 @@ package pdl_mc_pkg;
       MaxWidth: 1920,
       MaxHeight: 1088,
       PortFifoDepth: 40,
-      OutFifoDepth: 8,
+      OutFifoDepth: 16,
       OrderDepth: 16,
       JobDepth: 6
   };

@@ -148,6 +148,8 @@ class pdl_mc_env;
         return;
       end
     end
+    @(negedge vif.clk_i);
+    reads.resolve();
   endtask
 
   // END OF TEST
@@ -157,15 +159,16 @@ class pdl_mc_env;
     if (scoreboard.expected.size() != 0)
       pdl_mc_log::error($sformatf("%0d expected beats never left the engine",
                                   scoreboard.expected.size()));
-    if (scoreboard.expected.size() == 0) reads.final_check();
+    if (drained()) reads.resolve();
     if (model.range_errors != 0 || model.usage_errors != 0)
       pdl_mc_log::error($sformatf("reference model: %0d range errors, %0d usage errors",
                                   model.range_errors, model.usage_errors));
     violations = ports.report();
     if (violations != 0)
       pdl_mc_log::error($sformatf("%0d read port violations", violations));
-    pdl_mc_log::info($sformatf("%s: %s, %0d block reads checked in order", test_name,
-                               scoreboard.summary(), reads.blocks_checked));
+    pdl_mc_log::info($sformatf("%s: %s, %0d block reads of %0d commands checked in order",
+                               test_name, scoreboard.summary(), reads.blocks_checked,
+                               reads.commands_checked));
     pdl_mc_log::info($sformatf(
                      "%s: %0d command stall clocks, %0d output held clocks, first-beat latency min %0d max %0d mean %0.1f",
                      test_name, cmd.stall_cycles, out.held_cycles,

@@ -290,6 +290,10 @@ module pdl_mc_fetch
   a_job_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_i |-> job_i.bx0 <= job_i.bx1 && job_i.by0 <= job_i.by1);
+  a_job_in_plane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_i |-> job_i.bx1 <= pdl_pkg::BlkXW'(job_i.last_x >> 2) &&
+      job_i.by1 <= pdl_pkg::BlkYW'(job_i.last_y >> 2));
   a_walk_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       active_q |-> x_q >= bx0_q && x_q <= bx1_q && y_q <= by1_q);

@@ -212,6 +212,8 @@ module pdl_mc_fetch_port
   a_prefetch_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(prefetch_count_q) + 32'(reading_q) <= PrefetchDepth);
+  a_no_request_first_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !live_q |-> !rd_req_valid_o);
   a_answer_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_i |-> rd_rsp_ready_o);
 `endif

@@ -1,6 +1,7 @@
 # Pardalote-RFC build and check targets.
 
 BUILDS      := small large
+MC_BUILDS   := small large dual
 BUILD_DIR   ?= build
 JOBS        ?= 2
 VERILATOR   ?= verilator
@@ -19,23 +20,36 @@ ci: ci-coverage mutants formal lint elab
 ci-coverage: test
 	$(MAKE) -f dv/cov.mk coverage
 
-.PHONY: all ci ci-coverage content lint elab test coverage model formal mutants synth pnr clean
+.PHONY: all ci ci-coverage content lint lint-mc elab elab-mc test coverage model formal mutants synth pnr clean
 
 all: lint elab test
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-mc
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f rtl/pdl_rfc_$*.f --top-module pdl_rfc_$*
 	$(SLANG) -q -f rtl/pdl_rfc_$*.f --top pdl_rfc_$*
 
+# The engine's targets rely on make taking the pattern with the shorter stem
+lint-mc: $(addprefix lint-mc-,$(MC_BUILDS))
+
+lint-mc-%:
+	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f rtl/pdl_mc_$*.f --top-module pdl_mc_$*
+	$(SLANG) -q -f rtl/pdl_mc_$*.f --top pdl_mc_$*
+
 # ELABORATION CHECKS
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-mc
 
 elab-%:
 	mkdir -p $(BUILD_DIR)/elab
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -f rtl/pdl_rfc_$*.f --top pdl_rfc_$*; script syn/elab.ys"
+
+elab-mc: $(addprefix elab-mc-,$(MC_BUILDS))
+
+elab-mc-%:
+	mkdir -p $(BUILD_DIR)/elab
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/mc_$*.log -p "read_slang -f rtl/pdl_mc_$*.f --top pdl_mc_$*; script syn/elab.ys"
 
 # TESTS
 # The test content is made once here, because the tests and the mutants both read it.

@@ -69,11 +69,20 @@ module pdl_mc_regs
   localparam int unsigned FailStatusLsb = 9;
 
   // APB PHASES
+  logic active_q;  // low in reset and in the first clock after it
   logic access;
   logic write_access;
   logic read_access;
 
-  assign access       = psel_i && penable_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign access       = psel_i && penable_i && active_q;
   assign write_access = access && pwrite_i;
   assign read_access  = access && !pwrite_i;
 
@@ -279,11 +288,11 @@ module pdl_mc_regs
     endcase
   end
 
-  // No wait states, so PREADY is high at all times, reset included. PSLVERR is gated by the
-  // reset itself because a transfer may start in the first clock after reset.
+  // No wait states, so PREADY is high at all times, reset included. An access before
+  // active_q rises is ignored and answers zero without an error.
   assign pready_o  = 1'b1;
   assign prdata_o  = read_access ? read_value : '0;
-  assign pslverr_o = rst_ni && access && (pwrite_i ? write_refused : !mapped);
+  assign pslverr_o = access && (pwrite_i ? write_refused : !mapped);
 
   // PPROT is not decoded, and the illegal-command event is seen at the output instead
   logic unused_bits;

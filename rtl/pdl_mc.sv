@@ -274,8 +274,23 @@ module pdl_mc
       out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       out_o
   ));
+  // Ports start to work at the second clock edge after reset
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
   a_rsp_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_ready_o == '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) started_q |-> rd_rsp_ready_o == '1);
+  a_quiet_after_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !started_q |-> !cmd_ready_o && (rd_req_valid_o == '0) && (rd_rsp_ready_o == '0) &&
+      !out_valid_o && !pslverr_o && !irq_o);
   a_no_ready_while_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !enable |-> !cmd_ready_o);
   a_no_ready_while_held :

@@ -675,6 +675,121 @@ module pdl_mc_ref_selftest;
     check_value(beats[15].status, 1, "status of an empty slot");
   endtask
 
+  // STANDARD CASES
+  // A second reading of the interpolation, as the standard splits it: the
+  // integer case shifted, one-dimensional sums over reference samples, and
+  // the two-stage sum only when both fractions are non-zero. Random pictures,
+  // shapes and vectors, every predSample compared with the model's.
+  localparam int LumaTaps[4][8] = '{
+      '{0, 0, 0, 64, 0, 0, 0, 0},
+      '{-1, 4, -10, 58, 17, -5, 1, 0},
+      '{-1, 4, -11, 40, 40, -11, 4, -1},
+      '{0, 1, -5, 17, 58, -10, 4, -1}
+  };
+  localparam int ChromaTaps[8][4] = '{
+      '{0, 64, 0, 0},
+      '{-2, 58, 10, -2},
+      '{-4, 54, 16, -2},
+      '{-6, 46, 28, -4},
+      '{-4, 36, 36, -4},
+      '{-4, 28, 46, -6},
+      '{-2, 16, 54, -4},
+      '{-2, 10, 58, -2}
+  };
+
+  function automatic int reference(pdl_mc_picture picture, int plane, int x, int y);
+    int last_x = picture.plane_width[plane] - 1;
+    int last_y = picture.plane_height[plane] - 1;
+    x = x < 0 ? 0 : x > last_x ? last_x : x;
+    y = y < 0 ? 0 : y > last_y ? last_y : y;
+    return picture.get(plane, x, y);
+  endfunction
+
+  function automatic int coefficient(int plane, int fraction, int k);
+    return plane == 0 ? LumaTaps[fraction][k] : ChromaTaps[fraction][k];
+  endfunction
+
+  function automatic int standard_pred(pdl_mc_picture picture, int plane, int x_int, int y_int,
+                                       int fx, int fy);
+    int taps = plane == 0 ? 8 : 4;
+    int back = plane == 0 ? 3 : 1;
+    int shift1 = picture.depth - 8;
+    int sum, row_sum;
+    if (fx == 0 && fy == 0) return reference(picture, plane, x_int, y_int) << (14 - picture.depth);
+    sum = 0;
+    if (fy == 0) begin
+      for (int k = 0; k < taps; k++)
+        sum += coefficient(plane, fx, k) * reference(picture, plane, x_int - back + k, y_int);
+      return sum >>> shift1;
+    end
+    if (fx == 0) begin
+      for (int k = 0; k < taps; k++)
+        sum += coefficient(plane, fy, k) * reference(picture, plane, x_int, y_int - back + k);
+      return sum >>> shift1;
+    end
+    for (int r = 0; r < taps; r++) begin
+      row_sum = 0;
+      for (int k = 0; k < taps; k++)
+        row_sum += coefficient(plane, fx, k) *
+                   reference(picture, plane, x_int - back + k, y_int - back + r);
+      sum += coefficient(plane, fy, r) * (row_sum >>> shift1);
+    end
+    return sum >>> 6;
+  endfunction
+
+  task automatic standard_cases();
+    pdl_mc_picture picture;
+    pdl_mc_cmd_t cmd;
+    pdl_mc_window_t window;
+    int pred[];
+    int mv_x, mv_y, x_int, y_int, fx, fy, w, h, expected;
+    int unsigned mismatches_before;
+    void'($urandom(31));
+    for (int d = 0; d < 2; d++) begin
+      picture = picture_of(d == 0 ? 8 : 10);
+      for (int n = 0; n < 200; n++) begin
+        if (n % 50 == 0) picture.fill_random(1000 + n + d);
+        if (n % 50 == 25) picture.fill_pattern(n % 100 == 25 ? pdl_mc_picture::PatternExtremeHigh :
+                                               pdl_mc_picture::PatternExtremeLow);
+        w = 4 * $urandom_range(16, 1);
+        h = 4 * $urandom_range(Height / 4, 1);
+        if (w * h < 32) w = 8;
+        mv_x = $urandom_range(7) == 0 ? int'($urandom_range(65535)) - 32768 :
+                                        int'($urandom_range(160)) - 80;
+        mv_y = $urandom_range(7) == 0 ? int'($urandom_range(65535)) - 32768 :
+                                        int'($urandom_range(160)) - 80;
+        cmd = uni(4 * $urandom_range((Width - w) / 4), 4 * $urandom_range((Height - h) / 4), w, h,
+                  mv_x, mv_y);
+        mismatches_before = failures;
+        for (int plane = 0; plane < 3; plane++) begin
+          window = model.window_of(cmd, 0, plane, Width, Height);
+          model.predict(window, picture.depth, pred);
+          for (int j = 0; j < int'(window.h); j++) begin
+            for (int i = 0; i < int'(window.w); i++) begin
+              if (plane == 0) begin
+                x_int = int'(cmd.x) + (mv_x >>> 2) + i;
+                y_int = int'(cmd.y) + (mv_y >>> 2) + j;
+                fx = mv_x & 3;
+                fy = mv_y & 3;
+              end else begin
+                x_int = int'(cmd.x) / 2 + (mv_x >>> 3) + i;
+                y_int = int'(cmd.y) / 2 + (mv_y >>> 3) + j;
+                fx = mv_x & 7;
+                fy = mv_y & 7;
+              end
+              expected = standard_pred(picture, plane, x_int, y_int, fx, fy);
+              if (failures == mismatches_before)
+                check_value(pred[j*window.w+i], expected,
+                            $sformatf("standard case %0d bit mv (%0d, %0d) plane %0d (%0d, %0d)",
+                                      picture.depth, mv_x, mv_y, plane, i, j));
+              else checks++;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
   initial begin
     model = new();
     integer_vectors();
@@ -687,6 +802,7 @@ module pdl_mc_ref_selftest;
     legality();
     beat_order();
     read_errors();
+    standard_cases();
     check_value(model.range_errors, 0, "model range errors");
     check_value(model.usage_errors, 0, "model usage errors");
     if (checks < 500) begin

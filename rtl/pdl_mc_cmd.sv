@@ -164,15 +164,15 @@ module pdl_mc_cmd
     logic signed [McWinW-1:0] chroma_y;
     logic signed [McWinW-1:0] mv_x;
     logic signed [McWinW-1:0] mv_y;
+    logic [NumPlanes-1:0] plane_weight_ok;
 
     assign predicts[list] = cmd1_q.list[list].pred;
-    assign weights_ok[list] = !cmd1_q.explicit || !cmd1_q.list[list].pred || (weight_legal(
-        cmd1_q.list[list].wt[0].weight
-    ) && weight_legal(
-        cmd1_q.list[list].wt[1].weight
-    ) && weight_legal(
-        cmd1_q.list[list].wt[2].weight
-    ));
+
+    for (genvar plane = 0; plane < NumPlanes; plane++) begin : g_weight
+      assign plane_weight_ok[plane] = weight_legal(cmd1_q.list[list].wt[plane].weight);
+    end
+
+    assign weights_ok[list] = !cmd1_q.explicit || !cmd1_q.list[list].pred || (&plane_weight_ok);
 
     assign mv_x = McWinW'(cmd1_q.list[list].mv.x);
     assign mv_y = McWinW'(cmd1_q.list[list].mv.y);

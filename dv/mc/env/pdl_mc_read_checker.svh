@@ -23,6 +23,8 @@ class pdl_mc_read_checker;
   entry_t      commands[$];
   pdl_rd_req_t port_log[8][$];
   pdl_rd_req_t stream[2][$];
+  int unsigned next_port[2];  // port of each pipe's next block, counted since reset
+  bit          broken = 0;  // a failure leaves the striping unknown until the next reset
 
   longint unsigned blocks_checked = 0;
   longint unsigned commands_checked = 0;
@@ -33,7 +35,14 @@ class pdl_mc_read_checker;
     pipe_ports = NumPorts / 2;
   endfunction
 
+  // At reset
   function void restart();
+    clear();
+    next_port = '{0, 0};
+    broken = 0;
+  endfunction
+
+  function void clear();
     commands.delete();
     foreach (port_log[p]) port_log[p].delete();
   endfunction
@@ -68,19 +77,30 @@ class pdl_mc_read_checker;
     bit ok = 1;
     for (int pipe = 0; pipe < 2; pipe++) begin
       longint unsigned k = 0, total = 0;
+      int unsigned cursor[8] = '{default: 0};
       stream[pipe].delete();
       for (int port = 0; port < int'(pipe_ports); port++)
         total += port_log[pipe * pipe_ports + port].size();
       forever begin
-        int unsigned port = pipe * pipe_ports + int'(k % pipe_ports);
-        if (k / pipe_ports >= port_log[port].size()) break;
-        stream[pipe].push_back(port_log[port][k/pipe_ports]);
+        int unsigned port = pipe * pipe_ports + (next_port[pipe] + int'(k % pipe_ports)) % pipe_ports;
+        if (cursor[port] >= port_log[port].size()) break;
+        stream[pipe].push_back(port_log[port][cursor[port]]);
+        cursor[port]++;
         k++;
       end
       if (k != total) begin
+        string counts = "";
+        for (int port = 0; port < int'(pipe_ports); port++)
+          counts = {counts, $sformatf(" %0d", port_log[pipe * pipe_ports + port].size())};
         pdl_mc_log::error($sformatf(
-                          "pipe %0d: %0d blocks requested but only %0d follow the port striping",
-                          pipe, total, k));
+                          "pipe %0d: %0d blocks requested but only %0d follow the port striping (by port:%s)",
+                          pipe, total, k, counts));
+        for (int port = 0; port < int'(pipe_ports); port++)
+          for (int i = cursor[pipe * pipe_ports + port];
+               i < port_log[pipe * pipe_ports + port].size() && i < cursor[pipe * pipe_ports + port] + 3;
+               i++)
+            pdl_mc_log::info($sformatf("  port %0d request %0d: %s", pipe * pipe_ports + port, i,
+                                       request_text(port_log[pipe * pipe_ports + port][i])));
         ok = 0;
       end
     end
@@ -102,8 +122,9 @@ class pdl_mc_read_checker;
     int unsigned index = 0, deepest = 0;
     longint unsigned position[2] = '{0, 0}, deepest_position[2] = '{0, 0};
     bit failed;
-    if (!build_streams()) begin
-      restart();
+    if (broken || !build_streams()) begin
+      broken = 1;
+      clear();
       return;
     end
     forever begin
@@ -143,7 +164,8 @@ class pdl_mc_read_checker;
       end
       if (stack.size() == 0) begin
         report(deepest, deepest_position);
-        restart();
+        broken = 1;
+        clear();
         return;
       end
       stack[$].second = 1;
@@ -154,7 +176,9 @@ class pdl_mc_read_checker;
     end
     blocks_checked += stream[0].size() + stream[1].size();
     commands_checked += commands.size();
-    restart();
+    for (int pipe = 0; pipe < 2; pipe++)
+      next_port[pipe] = (next_port[pipe] + stream[pipe].size()) % pipe_ports;
+    clear();
   endfunction
 
   function void report(int unsigned index, longint unsigned position[2]);

@@ -402,6 +402,31 @@ class pdl_mc_stress_tests extends pdl_mc_test_base;
     env.model.clear_error_blocks();
   endtask
 
+  // A write whose access phase falls in the first clock after reset is ignored
+  task reset_with_write(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] data);
+    env.apb.lock.get();
+    env.vif.rst_n = 0;
+    env.cmd.flush();
+    env.scoreboard.restart();
+    env.reads.restart();
+    env.wait_cycles(3);
+    env.vif.psel = 1;
+    env.vif.penable = 0;
+    env.vif.pwrite = 1;
+    env.vif.paddr = addr;
+    env.vif.pwdata = data;
+    env.vif.pstrb = 4'hF;
+    @(posedge env.vif.clk_i);
+    #0.2 env.vif.rst_n = 1;
+    env.reads.restart();
+    @(negedge env.vif.clk_i);
+    env.vif.penable = 1;
+    @(negedge env.vif.clk_i);
+    if (env.vif.pslverr_q) pdl_mc_log::error("PSLVERR in the first clock after reset");
+    env.apb.idle();
+    env.apb.lock.put();
+  endtask
+
   // RESET IN TRAFFIC
   // Reset at random points of a run, then a fresh setup whose run must check clean
   task reset_traffic();
@@ -423,6 +448,11 @@ class pdl_mc_stress_tests extends pdl_mc_test_base;
       env.apb.check(McRegFailId, 0, "FAIL_ID after reset");
       env.ports.holds.delete();
     end
+    reset_with_write(McRegCtrl, 1);
+    env.apb.check(McRegCtrl, 0, "CTRL after a write in the first clock after reset");
+    reset_with_write(McRegPicWidth, 320);
+    env.apb.check(McRegPicWidth, Cfg.MaxWidth, "PIC_WIDTH after a write in the first clock after reset");
+    env.reset(2);
     setup(320, 192);
     for (int n = 0; n < 200; n++) begin
       env.send(env.gen.random_legal());

@@ -70,7 +70,7 @@ module pdl_mc_band
   // smaller of the plane's last column and the window's last column.
   emit_job_t                 setup;
   logic                      setup_chroma;
-  logic        [McSizeW-1:0] setup_taps;
+  logic        [McSizeW-1:0] setup_margin;
   logic signed [   McWinW:0] setup_shift;
   logic        [  McLastW:0] setup_hi;
   idx_t                      setup_hi_sat;
@@ -78,7 +78,7 @@ module pdl_mc_band
 
   always_comb begin
     setup_chroma = (job_i.info.plane != pdl_pkg::PlaneY);
-    setup_taps = setup_chroma ? McSizeW'(2) : McSizeW'(6);
+    setup_margin = setup_chroma ? McSizeW'(2) : McSizeW'(6);
     setup_shift = (McWinW + 1)'(job_i.ox) - (McWinW + 1)'({job_i.bx0, 2'b00});
     setup_hi = (McLastW + 1)'(job_i.last_x) - (McLastW + 1)'({job_i.bx0, 2'b00});
     setup_hi_sat = (setup_hi > (McLastW + 1)'(OffsetLimit)) ? idx_t'(OffsetLimit) : idx_t'(setup_hi);
@@ -100,7 +100,7 @@ module pdl_mc_band
     end else begin
       setup.shift = base_t'(setup_shift);
     end
-    setup_right = setup.shift + base_t'(job_i.info.w) + base_t'(setup_taps);
+    setup_right = setup.shift + base_t'(job_i.info.w) + base_t'(setup_margin);
     if (setup_right < 0) begin
       setup.top = '0;
     end else if (setup_right > base_t'($signed({1'b0, setup_hi_sat}))) begin
@@ -109,7 +109,7 @@ module pdl_mc_band
       setup.top = idx_t'(setup_right);
     end
     setup.seg_last = McSegW'((job_i.info.w - 1'b1) >> 3);
-    setup.row_last = McWinRowW'(job_i.info.h + setup_taps);
+    setup.row_last = McWinRowW'(job_i.info.h + setup_margin);
   end
 
   // EMIT JOB QUEUE

@@ -43,6 +43,8 @@ module pdl_mc_fetch
 
   typedef logic [pdl_pkg::BlkXW-1:0] blk_x_t;
   typedef logic [pdl_pkg::BlkYW-1:0] blk_y_t;
+  typedef logic [pdl_pkg::SlotW-1:0] slot_t;
+  typedef logic [PortW-1:0] port_t;
 
   // Port that follows port by steps, for steps up to Ports
   function automatic logic [PortW-1:0] port_after(logic [PortW-1:0] port, logic [PortW:0] steps);
@@ -102,28 +104,28 @@ module pdl_mc_fetch
   assign band_job_valid_o = !band_empty;
 
   // WALKER STATE
-  logic                                                active_q;
-  logic                [pdl_pkg::SlotW-1:0]            slot_q;
-  pdl_pkg::pdl_plane_e                                 plane_q;
-  blk_x_t                                              bx0_q;
-  blk_x_t                                              bx1_q;
-  blk_y_t                                              by1_q;
-  blk_x_t                                              x_q;
-  blk_y_t                                              y_q;
-  logic                [         PortW-1:0]            next_port_q;
+  logic                            active_q;
+  port_t                           next_port_q;
+  blk_x_t                          x_q;
+  blk_y_t                          y_q;
+  blk_x_t                          bx0_q;
+  blk_x_t                          bx1_q;
+  blk_y_t                          by1_q;
+  slot_t                           slot_q;
+  pdl_pkg::pdl_plane_e             plane_q;
 
   // BLOCKS OF THIS CLOCK
   // Block i of the clock is the i-th block after the walker position and
   // goes to the i-th port after the next port. Blocks stop at the first
   // port that cannot take one and at the end of the job.
-  logic                [         Ports-1:0]            can_push;
-  blk_x_t              [           Ports:0]            step_x;
-  blk_y_t              [           Ports:0]            step_y;
-  logic                [         Ports-1:0]            job_end;
-  logic                [         Ports-1:0]            go;
-  logic                [         Ports-1:0][PortW-1:0] step_port;
-  logic                [         TakeW-1:0]            issued;
-  logic                                                job_done;
+  logic                [Ports-1:0] can_push;
+  blk_x_t              [  Ports:0] step_x;
+  blk_y_t              [  Ports:0] step_y;
+  logic                [Ports-1:0] job_end;
+  logic                [Ports-1:0] go;
+  port_t               [Ports-1:0] step_port;
+  logic                [TakeW-1:0] issued;
+  logic                            job_done;
 
   assign step_x[0] = x_q;
   assign step_y[0] = y_q;

@@ -127,33 +127,34 @@ module pdl_mc_fetch
   logic                [TakeW-1:0] issued;
   logic                            job_done;
 
-  assign step_x[0] = x_q;
-  assign step_y[0] = y_q;
-
-  for (genvar i = 0; i < Ports; i++) begin : g_step
-    logic row_end;
-
-    assign step_port[i] = port_after(next_port_q, (PortW + 1)'(i));
-    assign row_end = (step_x[i] == bx1_q);
-    assign job_end[i] = row_end && (step_y[i] == by1_q);
-    assign step_x[i+1] = row_end ? bx0_q : step_x[i] + 1'b1;
-    assign step_y[i+1] = row_end ? step_y[i] + 1'b1 : step_y[i];
-    if (i == 0) begin : g_first
-      assign go[i] = active_q && can_push[step_port[i]];
-    end else begin : g_next
-      assign go[i] = go[i-1] && !job_end[i-1] && can_push[step_port[i]];
-    end
-  end
-
   always_comb begin
+    blk_x_t x;
+    blk_y_t y;
+    logic   run;
+    x        = x_q;
+    y        = y_q;
+    run      = active_q;
     issued   = '0;
     job_done = 1'b0;
     for (int i = 0; i < Ports; i++) begin
-      if (go[i]) begin
+      logic row_end;
+      step_port[i] = port_after(next_port_q, (PortW + 1)'(i));
+      step_x[i] = x;
+      step_y[i] = y;
+      row_end = (x == bx1_q);
+      job_end[i] = row_end && (y == by1_q);
+      run = run && can_push[step_port[i]];
+      go[i] = run;
+      if (run) begin
         issued   = TakeW'(i + 1);
         job_done = job_end[i];
       end
+      run = run && !job_end[i];
+      x   = row_end ? bx0_q : x + 1'b1;
+      y   = row_end ? y + 1'b1 : y;
     end
+    step_x[Ports] = x;
+    step_y[Ports] = y;
   end
 
   // A job is loaded in the clock the previous one issues its last block

@@ -12,6 +12,7 @@ class pdl_mc_basic_tests extends pdl_mc_test_base;
       "mc_fractions": fractions();
       "mc_frac_kinds": frac_kinds();
       "mc_far_mv": far_mv();
+      "mc_tiny": tiny();
       "mc_widths": widths();
       "mc_content": content(8);
       "mc_content10": content(10);
@@ -150,6 +151,25 @@ class pdl_mc_basic_tests extends pdl_mc_test_base;
         env.send(uni(x, y, w, h, n % 4 / 2, int'($urandom_range(65535)) - 32768,
                      int'($urandom_range(65535)) - 32768));
       throttle();
+    end
+    env.wait_done();
+  endtask
+
+  // Pictures down to 8x8, so windows are clamped on both sides at once and a chroma plane
+  // can be one block
+  task tiny();
+    int unsigned sizes[8][2] = '{'{8, 8}, '{16, 8}, '{8, 16}, '{24, 16}, '{40, 24}, '{64, 8},
+                                 '{8, 64}, '{72, 40}};
+    random_timing();
+    foreach (sizes[s]) begin
+      env.wait_done();
+      setup(sizes[s][0], sizes[s][1], Cfg.SampleW);
+      env.gen.far_percent = 20;
+      env.gen.mv_range = 64;
+      for (int n = 0; n < 150; n++) begin
+        env.send(env.gen.random_legal());
+        throttle();
+      end
     end
     env.wait_done();
   endtask

@@ -16,7 +16,8 @@ class pdl_mc_stress_tests extends pdl_mc_test_base;
       "mc_backpressure": backpressure();
       "mc_port_hold": port_hold();
       "mc_port_hold_traffic": port_hold_traffic();
-      "mc_random": random_traffic();
+      "mc_random": random_traffic(8, "");
+      "mc_random10": random_traffic(10, "mandelbrot");
       "mc_reset": reset_traffic();
       default: found = 0;
     endcase
@@ -379,10 +380,10 @@ class pdl_mc_stress_tests extends pdl_mc_test_base;
   // RANDOM MIXED TRAFFIC
   // Random shapes, vectors, weights and illegal commands, with random latency, port stalls
   // and output back-pressure
-  task random_traffic();
+  task random_traffic(int unsigned depth, string source);
     pdl_mc_cmd_t cmd;
     random_timing();
-    setup(Cfg.MaxWidth, Cfg.MaxHeight, 8);
+    setup(Cfg.MaxWidth, Cfg.MaxHeight, depth, source);
     env.gen.far_percent = 5;
     for (int n = 0; n < 10; n++)
       env.model.add_error_block($urandom_range(1), $urandom_range(2), $urandom_range(200),

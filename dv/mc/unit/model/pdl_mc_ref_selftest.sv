@@ -474,6 +474,7 @@ module pdl_mc_ref_selftest;
   task automatic legality();
     pdl_mc_cmd_t cmd;
     pdl_mc_exp_beat_t beats[$];
+    pdl_rd_req_t reads_none[$];
     shape_t shapes[] = '{
         '{0, 0, 8, 4, 1, 0, 1},  // 32 samples
         '{0, 0, 4, 8, 0, 1, 1},
@@ -543,8 +544,6 @@ module pdl_mc_ref_selftest;
     model.expect_reads(cmd, 0, Width, Height, 8, reads_none);
     check_value(reads_none.size(), 0, "reads of an illegal command");
   endtask
-
-  pdl_rd_req_t reads_none[$];
 
   // BEAT ORDER
   task automatic beat_order();

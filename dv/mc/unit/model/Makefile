@@ -28,10 +28,10 @@ $(PORT_SIM): $(PACKAGES) $(ROOT)/dv/mc/env/pdl_mc_port_if.sv $(ROOT)/dv/mc/env/p
 test: test-model test-port
 
 test-model: $(MODEL_SIM)
-	$(MODEL_SIM)
+	cd $(BUILD)/model && $(MODEL_SIM)
 
 test-port: $(PORT_SIM)
-	$(PORT_SIM)
+	cd $(BUILD)/port && $(PORT_SIM)
 
 clean:
 	rm -rf $(BUILD)

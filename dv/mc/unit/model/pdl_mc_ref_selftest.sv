@@ -789,6 +789,49 @@ module pdl_mc_ref_selftest;
     end
   endtask
 
+  // RAW PICTURES
+  // A 16x8 source written here, one byte per sample at 8 bits and two
+  // little-endian bytes at 10, then cropped to 8x4 by load
+  function automatic int unsigned raw_value(int unsigned depth, int plane, int x, int y);
+    return (plane * 97 + x * 13 + y * 29 + (depth == 10 ? 700 : 0)) % (1 << depth);
+  endfunction
+
+  task automatic raw_pictures();
+    pdl_mc_picture picture;
+    string path;
+    int fd;
+    for (int d = 0; d < 2; d++) begin
+      int unsigned depth = d == 0 ? 8 : 10;
+      path = $sformatf("pdl_mc_ref_selftest_%0d.yuv", depth);
+      fd = $fopen(path, "wb");
+      check(fd != 0, {"cannot write ", path});
+      if (fd == 0) continue;
+      for (int plane = 0; plane < 3; plane++)
+        for (int y = 0; y < (plane == 0 ? 8 : 4); y++)
+          for (int x = 0; x < (plane == 0 ? 16 : 8); x++) begin
+            int unsigned value = raw_value(depth, plane, x, y);
+            $fwrite(fd, "%c", 8'(value));
+            if (depth == 10) $fwrite(fd, "%c", 8'(value >> 8));
+          end
+      $fclose(fd);
+
+      picture = new(8, 4, depth);
+      check(picture.load(path, 16, 8), $sformatf("load of %0d-bit raw picture", depth));
+      for (int plane = 0; plane < 3; plane++)
+        for (int y = 0; y < (plane == 0 ? 4 : 2); y++)
+          for (int x = 0; x < (plane == 0 ? 8 : 4); x++)
+            check_value(picture.get(plane, x, y), raw_value(depth, plane, x, y),
+                        $sformatf("raw %0d bit plane %0d (%0d, %0d)", depth, plane, x, y));
+
+      // Too short a file and too large a crop both fail
+      $display("pdl_mc_ref_selftest: the two load errors reported next are made on purpose");
+      picture = new(8, 4, depth);
+      check(!picture.load(path, 16, 16), "load of a short raw picture fails");
+      picture = new(32, 8, depth);
+      check(!picture.load(path, 16, 8), "load of a larger picture fails");
+    end
+  endtask
+
   initial begin
     model = new();
     integer_vectors();
@@ -802,6 +845,7 @@ module pdl_mc_ref_selftest;
     beat_order();
     read_errors();
     standard_cases();
+    raw_pictures();
     check_value(model.range_errors, 0, "model range errors");
     check_value(model.usage_errors, 0, "model usage errors");
     if (checks < 500) begin

@@ -238,7 +238,7 @@ package pdl_mc_ref_pkg;
     pdl_mc_picture pictures[NumSlots];  // null reads as an error answer
     bit            error_blocks[longint unsigned];
 
-    // Arithmetic outside its stated range; any of these fails a test
+    // A test fails when either count is not zero
     longint unsigned range_errors = 0;
     longint unsigned usage_errors = 0;
 

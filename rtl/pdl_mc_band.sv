@@ -137,6 +137,9 @@ module pdl_mc_band
   /* verilator lint_on PINCONNECTEMPTY */
 
   // BLOCK ROW BUFFERS
+  // Rows are filled at the tail in stream order and freed at the head once
+  // the last window row that clamps into them has been sent, so a segment
+  // can be read from a row that is still being filled.
   pdl_mc_blk_t [  NumRows-1:0][RowBlocks-1:0] rows_q;
   logic        [  NumRows-1:0]                held_q;
   logic        [  NumRows-1:0][BlkCountW-1:0] filled_q;

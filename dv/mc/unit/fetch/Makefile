@@ -30,12 +30,22 @@ lint:
 	  slang -q $(RTL) --top pdl_mc_pipe_front -GBuild=$$b || exit 1; \
 	done
 
-build: $(addprefix $(BUILD_DIR)/b,$(addsuffix /Vtb_pdl_mc_front,$(BUILDS)))
+build: $(addprefix $(BUILD_DIR)/b,$(addsuffix /Vtb_pdl_mc_front,$(BUILDS))) \
+       $(BUILD_DIR)/bm0/Vtb_pdl_mc_front
 
 $(BUILD_DIR)/b%/Vtb_pdl_mc_front: $(RTL) $(TB)
 	mkdir -p $(BUILD_DIR)/b$*
 	verilator $(VFLAGS) -GBuild=$* -j $(JOBS) --Mdir $(BUILD_DIR)/b$* $(ROOT)/rtl/lint/waivers.vlt $(RTL) $(TB) \
 	  > $(BUILD_DIR)/b$*.build.log 2>&1 || { tail -40 $(BUILD_DIR)/b$*.build.log; exit 1; }
+
+# The large build again with the answer queues mapped to the register-file macro models
+MACROS = $(sort $(wildcard $(ROOT)/syn/macros/fakeregfile_*.sv))
+
+$(BUILD_DIR)/bm0/Vtb_pdl_mc_front: $(RTL) $(TB) $(MACROS)
+	mkdir -p $(BUILD_DIR)/bm0
+	verilator $(VFLAGS) -GBuild=0 +define+PDL_ASAP7_MACROS -j $(JOBS) --Mdir $(BUILD_DIR)/bm0 \
+	  $(ROOT)/rtl/lint/waivers.vlt $(MACROS) $(RTL) $(TB) \
+	  > $(BUILD_DIR)/bm0.build.log 2>&1 || { tail -40 $(BUILD_DIR)/bm0.build.log; exit 1; }
 
 test: build
 	./run_tests.sh $(BUILD_DIR) tests.list

@@ -403,8 +403,9 @@ The engine in turn:
 For each list and plane, the engine reads the blocks of the clamped window
 (block columns clamp(ox, 0, PW - 1) / 4 to clamp(ox + W + T - 2, 0, PW - 1) / 4
 and the same for rows), each exactly once, in rows top to bottom and each row
-left to right. A bi-predicted command reads L0 on pipe 0's ports and L1 on
-pipe 1's ports. A uni-predicted command is read whole on one pipe, chosen by
+left to right. A pipe reads its commands in command order, and the planes
+of a command in the order luma, Cb, Cr. A bi-predicted command reads L0 on
+pipe 0's ports and L1 on pipe 1's ports. A uni-predicted command is read whole on one pipe, chosen by
 the engine. Within a pipe, the k-th block read since reset goes to the
 pipe's port k mod (P / 2), so a port that is held delays later blocks of its
 pipe, never reorders them.

@@ -379,9 +379,7 @@ module pdl_mc_cmd
     logic                job_pop;
 
     // Occupancy is not needed, only full and empty
-
     /* verilator lint_off PINCONNECTEMPTY */
-
     pdl_fifo #(
         .Depth (JobSets),
         .data_t(job_set_t)
@@ -413,19 +411,16 @@ module pdl_mc_cmd
   end
 
   // ORDER QUEUE
-  order_entry_t order_in;
-  order_entry_t order_head;
-  logic         order_full;
-  logic         order_empty;
+  order_entry_t              order_in;
+  order_entry_t              order_head;
+  logic                      order_full;
+  logic                      order_empty;
+  logic         [CountW-1:0] order_count;  // read by the assertions only
 
   assign order_in.order.id  = id3_q;
   assign order_in.order.src = src3;
   assign order_in.bi        = legal3_q && bi3_q;
   assign order_in.work      = work3_q;
-
-  // Occupancy is not needed, only full and empty
-
-  /* verilator lint_off PINCONNECTEMPTY */
 
   pdl_fifo #(
       .Depth (Cfg.OrderDepth),
@@ -439,9 +434,8 @@ module pdl_mc_cmd
       .pop_i  (order_pop),
       .data_o (order_head),
       .empty_o(order_empty),
-      .count_o()
+      .count_o(order_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign order_valid_o = !order_empty;
   assign order_o       = order_head.order;
@@ -484,8 +478,9 @@ module pdl_mc_cmd
   assert property (@(posedge clk_i) disable iff (!rst_ni) unfinished_q <= CountW'(Cfg.OrderDepth));
   a_order_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> !order_full);
-  a_order_within_unfinished :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !order_empty |-> unfinished_q != '0);
+  a_unfinished_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      unfinished_q == CountW'(valid1_q) + CountW'(valid2_q) + CountW'(valid3_q) + order_count);
   a_busy_while_in_pipeline :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (valid1_q || valid2_q || valid3_q) |-> busy_o);

@@ -11,11 +11,12 @@ module tb_pdl_mc_front;
 
   // TEST SETTINGS
   int unsigned seed;
-  string       mode;  // random, tiny, ideal, heavy, errors, hold, reset
+  string       mode;  // random, tiny, ideal, heavy, narrow, errors, hold, slow, reset
   int unsigned num_jobs;
   bit          ideal;
   bit          inject_errors;
   bit          long_holds;
+  bit          slow;  // answers 60 to 140 clocks late, so the in-flight limit binds
   bit          mid_reset;
   bit          heavy_mix;
   bit          tiny;  // PUs of 4 and 8 samples
@@ -238,6 +239,7 @@ module tb_pdl_mc_front;
   int unsigned     errors;
   int unsigned     blocks_requested;
   int unsigned     error_answers;
+  int unsigned     most_in_flight;
 
   function automatic pdl_pkg::pdl_rd_rsp_t answer(pdl_pkg::pdl_rd_req_t req);
     pdl_pkg::pdl_rd_rsp_t rsp;
@@ -299,8 +301,9 @@ module tb_pdl_mc_front;
             end
           end
           entry.req = rd_req[p];
-          entry.due = cycle + (ideal ? 8 : $urandom_range(1, 24));
+          entry.due = cycle + (ideal ? 8 : slow ? $urandom_range(60, 140) : $urandom_range(1, 24));
           pending[p].push_back(entry);
+          if (pending[p].size() > most_in_flight) most_in_flight = pending[p].size();
           if (pending[p].size() > MaxInFlight) begin
             $error("port %0d: %0d requests in flight", p, pending[p].size());
             errors++;
@@ -466,6 +469,7 @@ module tb_pdl_mc_front;
     tiny = (mode == "tiny");
     inject_errors = (mode == "errors");
     long_holds = (mode == "hold");
+    slow = (mode == "slow");
     mid_reset = (mode == "reset");
     cycle = 0;
     job_valid = 1'b0;
@@ -519,8 +523,13 @@ module tb_pdl_mc_front;
         errors++;
       end
     end
-    $display("build %0d mode %s seed %0d: %0d jobs, %0d segments, %0d blocks, %0d wait clocks",
-             Build, mode, seed, jobs_done, segs_seen, blocks_requested, wait_clocks);
+    $display(
+        "build %0d mode %s seed %0d: %0d jobs, %0d segments, %0d blocks, %0d wait clocks, %0d most in flight",
+        Build, mode, seed, jobs_done, segs_seen, blocks_requested, wait_clocks, most_in_flight);
+    if (slow && most_in_flight != MaxInFlight) begin
+      $error("slow answers never reached %0d requests in flight on a port", MaxInFlight);
+      errors++;
+    end
     if (errors == 0) begin
       $display("PASS");
     end else begin

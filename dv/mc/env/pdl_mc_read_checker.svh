@@ -1,9 +1,3 @@
-// Block reads against the model's read order. Each pipe's stream is rebuilt from its ports,
-// block k of the pipe on its port k mod (NumPorts / 2), and must be the reads of its jobs in
-// command order: L0 on pipe 0 and L1 on pipe 1 for a bi command, and the whole of a uni
-// command on one pipe. The engine picks that pipe, so the check runs when the engine is
-// drained and searches for a placement of the uni commands that explains both streams.
-// Commands with identical reads make the first match ambiguous, hence the search.
 class pdl_mc_read_checker;
   typedef struct {
     bit          bi;
@@ -114,8 +108,10 @@ class pdl_mc_read_checker;
   endfunction
 
   // SEARCH
-  // Call with the engine drained. A failed state is remembered by command and pipe 0 position,
-  // which together fix the pipe 1 position.
+  // The engine picks the pipe of a uni command, and commands with identical reads make the
+  // first match ambiguous, so the check runs with the engine drained and searches for a
+  // placement that explains both streams. A failed state is kept by command and pipe 0
+  // position, which together fix the pipe 1 position.
   function void resolve();
     choice_t stack[$];
     bit dead[string];

@@ -171,6 +171,11 @@ of clocks and random reference pictures in slots 0 and 1.
        latency, stalls and output ready redrawn every 300 commands.
        ``mc_random10`` is the same at 10 bits over ffmpeg content on the
        large build.
+   * - ``mc_soak`` (traffic)
+     - Six phases of 400 commands, each with a new picture size (from the
+       build's largest down to 64x56), bit depth (8 and 10 in turn on the
+       large build), pictures, port timing, error blocks and output ready,
+       with port holds of 500 to 3,000 clocks and 5% illegal commands.
    * - ``mc_regs`` (registers)
      - Reset value of every register, refused writes to read-only registers,
        unlisted addresses (refused, read as zero), partial strobes, values

@@ -19,6 +19,7 @@ class pdl_mc_stress_tests extends pdl_mc_test_base;
       "mc_random": random_traffic(8, "");
       "mc_random10": random_traffic(10, "mandelbrot");
       "mc_reset": reset_traffic();
+      "mc_soak": soak();
       default: found = 0;
     endcase
   endtask
@@ -426,6 +427,44 @@ class pdl_mc_stress_tests extends pdl_mc_test_base;
     if (env.vif.pslverr_q) pdl_mc_log::error("PSLVERR in the first clock after reset");
     env.apb.idle();
     env.apb.lock.put();
+  endtask
+
+  // SOAK
+  // Phases of random traffic with a new geometry, bit depth and pictures each, and port holds,
+  // error blocks, illegal commands and back-pressure at once
+  task soak();
+    int unsigned widths[5] = '{8 * ((Cfg.MaxWidth / 8) - $urandom_range(3)), 640, 352, 104, 64};
+    int unsigned heights[5] = '{8 * ((Cfg.MaxHeight / 8) - $urandom_range(3)), 368, 200, 56, 136};
+    int unsigned width, height, depth;
+    pdl_mc_cmd_t cmd;
+    for (int phase = 0; phase < 6; phase++) begin
+      env.wait_done();
+      env.model.clear_error_blocks();
+      width = widths[phase % 5];
+      height = heights[(phase + 2) % 5];
+      depth = Cfg.SampleW == 10 && phase % 2 ? 10 : 8;
+      env.ports.set_random(1, 1 + $urandom_range(60));
+      env.ports.set_stalls(50 + $urandom_range(50));
+      env.out.ready_percent = 20 + $urandom_range(80);
+      env.cmd.gap_percent = $urandom_range(30);
+      setup(width, height, depth, phase == 2 ? "testsrc2_noisy" : "");
+      env.gen.far_percent = 5;
+      env.gen.explicit_percent = 40;
+      for (int n = 0; n < 12; n++)
+        env.model.add_error_block($urandom_range(1), $urandom_range(2),
+                                  $urandom_range((width / 4) - 1), $urandom_range((height / 4) - 1));
+      for (int n = 0; n < 400; n++) begin
+        if (n % 150 == 75)
+          env.ports.add_hold($urandom_range(NumPorts - 1), env.ports.cycle + $urandom_range(50),
+                             500 + $urandom_range(2500));
+        if ($urandom_range(99) < 5) cmd = broken($urandom_range(18));
+        else cmd = env.gen.random_legal();
+        env.send(cmd);
+        throttle();
+      end
+    end
+    env.wait_done();
+    env.model.clear_error_blocks();
   endtask
 
   // RESET IN TRAFFIC

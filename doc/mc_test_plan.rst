@@ -196,6 +196,9 @@ of clocks and random reference pictures in slots 0 and 1.
        IRQ_ENABLE and IRQ_STATUS change, write-one-to-clear, and FAIL_ID:
        first failure kept, bit 8 clear changes nothing, bit 8 set clears
        VALID only, and the next failure recorded.
+   * - ``mc_enable_toggle`` (registers)
+     - CTRL.ENABLE cleared for 200 to 1,000 clocks eight times under random
+       traffic. Commands already taken finish and none is taken meanwhile.
    * - ``mc_reset`` (reset)
      - Reset four times at random points of a run (once with a port held),
        an APB read whose setup phase is in the first clock after each reset,

@@ -10,6 +10,7 @@ class pdl_mc_reg_tests extends pdl_mc_test_base;
       "mc_regs_busy": busy();
       "mc_counters": counters();
       "mc_irq": interrupts();
+      "mc_enable_toggle": enable_toggle();
       default: found = 0;
     endcase
   endtask
@@ -126,6 +127,28 @@ class pdl_mc_reg_tests extends pdl_mc_test_base;
     env.enable(1);
     env.wait_done(10000);
     env.apb.check(McRegCntCommands, 1, "CNT_COMMANDS");
+  endtask
+
+  // CTRL.ENABLE cleared and set again under traffic. Commands already taken finish, and the
+  // testbench top checks that none is taken while ENABLE is clear.
+  task enable_toggle();
+    longint unsigned accepted;
+    random_timing();
+    setup(320, 192);
+    for (int n = 0; n < 400; n++) begin
+      env.send(env.gen.random_legal());
+      if (n % 50 == 25) begin
+        env.enable(0);
+        accepted = env.cmd.accepted;
+        env.wait_cycles(200 + $urandom_range(800));
+        if (env.cmd.accepted != accepted)
+          pdl_mc_log::error($sformatf("%0d commands taken with CTRL.ENABLE clear",
+                                      env.cmd.accepted - accepted));
+        env.enable(1);
+      end
+      throttle();
+    end
+    env.wait_done();
   endtask
 
   // GEOMETRY WRITES WHILE BUSY

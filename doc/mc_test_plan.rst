@@ -39,7 +39,9 @@ transferred, as in the frame store's testbench.
      - Rebuilds each pipe's block stream from its ports (block k on the
        pipe's port k mod P/2) and compares it with the model's reads: L0 on
        pipe 0 and L1 on pipe 1 for a bi-predicted command, and the whole of
-       a uni-predicted command on whichever pipe's stream matches it.
+       a uni-predicted command on one pipe. It runs each time the engine is
+       drained, because the pipe of a uni-predicted command is the engine's
+       choice and is found by a search over both streams.
    * - ``pdl_mc_port_model``
      - The read ports: fixed, random or ideal latency, random stalls, holds
        of a port for a span of clocks, error answers for chosen blocks, and

@@ -140,7 +140,7 @@ module pdl_mc_band
   // Rows are filled at the tail in stream order and freed at the head once
   // the last window row that clamps into them has been sent, so a segment
   // can be read from a row that is still being filled.
-  pdl_mc_blk_t [  NumRows-1:0][RowBlocks-1:0] rows_q;
+  pdl_mc_blk_t [  NumRows-1:0][RowBlocks-1:0] rows;
   logic        [  NumRows-1:0]                held_q;
   logic        [  NumRows-1:0][BlkCountW-1:0] filled_q;
   logic        [  RowIdxW-1:0]                tail_q;
@@ -215,14 +215,21 @@ module pdl_mc_band
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int j = 0; j < RowBlocks; j++) begin
-      logic [BlkCountW-1:0] offset;
-      offset = BlkCountW'(j) - filled_q[tail_q];
-      if (offset < take) begin
-        rows_q[tail_q][j] <= blk_i[PortW'(offset)];
+  // Each row is its own array, to keep every flop array under 4,096 bits
+  for (genvar row = 0; row < NumRows; row++) begin : g_row
+    pdl_mc_blk_t [RowBlocks-1:0] blocks_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int j = 0; j < RowBlocks; j++) begin
+        logic [BlkCountW-1:0] offset;
+        offset = BlkCountW'(j) - filled_q[row];
+        if ((tail_q == RowIdxW'(row)) && (offset < take)) begin
+          blocks_q[j] <= blk_i[PortW'(offset)];
+        end
       end
     end
+
+    assign rows[row] = blocks_q;
   end
 
   // SEGMENT WALK
@@ -327,10 +334,10 @@ module pdl_mc_band
   always_ff @(posedge clk_i) begin
     if (!emit_job_empty) begin
       for (int j = 0; j < LineSamples; j++) begin
-        line_q[j] <= rows_q[head_q][j/4].samples[4*plane_row[1:0]+2'(j%4)];
+        line_q[j] <= rows[head_q][j/4].samples[4*plane_row[1:0]+2'(j%4)];
       end
       for (int j = 0; j < RowBlocks; j++) begin
-        line_err_q[j] <= rows_q[head_q][j].err;
+        line_err_q[j] <= rows[head_q][j].err;
       end
       for (int i = 0; i < McSegSamples; i++) begin
         idx_q[i] <= clamp_sample(base + base_t'(i), emit_job.top);

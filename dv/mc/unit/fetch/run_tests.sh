@@ -1,5 +1,4 @@
 #!/bin/bash
-# Runs every line of the test list and fails if any run does not print PASS.
 build_dir=$1
 list=$2
 status=0

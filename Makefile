@@ -20,7 +20,7 @@ ci: ci-coverage mutants formal lint elab
 ci-coverage: test
 	$(MAKE) -f dv/cov.mk coverage
 
-.PHONY: all ci ci-coverage content lint lint-mc elab elab-mc test coverage model formal mutants synth pnr clean
+.PHONY: all ci ci-coverage content lint lint-mc elab elab-mc test coverage model formal mutants synth synth-mc pnr clean
 
 all: lint elab test
 
@@ -87,6 +87,9 @@ synth: $(addprefix synth-,$(BUILDS))
 
 synth-%:
 	syn/synth.sh $*
+
+# The engine's two builds (outside CI)
+synth-mc: synth-mc_small synth-mc_large
 
 # LAYOUT AND GATE-LEVEL CHECKS (outside CI)
 # A failed unit layout does not stop the reduced-build steps, but the target

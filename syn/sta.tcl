@@ -31,12 +31,21 @@ report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registe
   -group_path_count 10 -endpoint_path_count 1 -format summary >> $::env(REPORT)
 
 # WORST SETUP PATH PER UNIT
-set units {u_cmp u_pack u_bsch u_pwr u_rc u_loc u_dcmp u_regs}
+# The engine's per-pipe units sit in generate blocks below its top instance.
+set engine [string match pdl_mc_* $::env(DESIGN_NAME)]
+if {$engine} {
+  set top_instance u_mc
+  set units {u_cmd u_fetch u_band u_filt u_wp u_out u_regs}
+} else {
+  set top_instance u_rfc
+  set units {u_cmp u_pack u_bsch u_pwr u_rc u_loc u_dcmp u_regs}
+}
+set unit_pattern [string map [list TOP $top_instance] {^TOP[./](?:g_[a-z_]+[^./]*[./])?(u_[a-z]+)[./]}]
 foreach unit $units {
   set unit_pins($unit) {}
 }
 foreach pin [all_registers -data_pins] {
-  if {[regexp {^u_rfc[./](u_[a-z]+)[./]} [get_full_name $pin] -> unit]
+  if {[regexp $unit_pattern [get_full_name $pin] -> unit]
       && [info exists unit_pins($unit)]} {
     lappend unit_pins($unit) $pin
   }
@@ -74,25 +83,32 @@ proc matching {objects pattern} {
   }
   return $found
 }
-set rd_ready [get_ports rd_req_ready_o*]
-set wr_ready [get_ports wr_ready_o]
-set counters [matching [all_registers -data_pins] {u_cnt/}]
-set table_rows [matching [all_registers -clock_pins] {u_table/committed_q}]
-set macros [get_cells -hierarchical -filter "ref_name =~ fakeram*"]
-set data_addr [matching [get_pins -of_objects $macros -filter "direction == input"] {u_data/.*addr_in}]
-foreach {name objects} [list rd_ready $rd_ready wr_ready $wr_ready counters $counters \
-    table_rows $table_rows data_addr $data_addr] {
-  if {[llength $objects] == 0} {
-    puts stderr "named path group $name is empty"
-    exit 1
+if {$engine} {
+  named_path "command valid and fields to command ready" -to [get_ports cmd_ready_o]
+  named_path "output ready into the pipes" -from [get_ports out_ready_i]
+  named_path "read port ready into the fetch units" -from [get_ports rd_req_ready_i*]
+  named_path "read answers into the answer queues" -from [get_ports rd_rsp_i*]
+} else {
+  set rd_ready [get_ports rd_req_ready_o*]
+  set wr_ready [get_ports wr_ready_o]
+  set counters [matching [all_registers -data_pins] {u_cnt/}]
+  set table_rows [matching [all_registers -clock_pins] {u_table/committed_q}]
+  set macros [get_cells -hierarchical -filter "ref_name =~ fakeram*"]
+  set data_addr [matching [get_pins -of_objects $macros -filter "direction == input"] {u_data/.*addr_in}]
+  foreach {name objects} [list rd_ready $rd_ready wr_ready $wr_ready counters $counters \
+      table_rows $table_rows data_addr $data_addr] {
+    if {[llength $objects] == 0} {
+      puts stderr "named path group $name is empty"
+      exit 1
+    }
   }
+  named_path "read port valid and request to ready" -to $rd_ready
+  named_path "write port ready" -to $wr_ready
+  named_path "request counts into the counters" -to $counters
+  named_path "committed-row bitmap to its readers" -from $table_rows
+  named_path "cache data address to the macros" -to $data_addr
+  named_path "read response ready into the output queues" -from [get_ports rd_rsp_ready_i*]
 }
-named_path "read port valid and request to ready" -to $rd_ready
-named_path "write port ready" -to $wr_ready
-named_path "request counts into the counters" -to $counters
-named_path "committed-row bitmap to its readers" -from $table_rows
-named_path "cache data address to the macros" -to $data_addr
-named_path "read response ready into the output queues" -from [get_ports rd_rsp_ready_i*]
 
 # WORST PATHS IN FULL
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \

@@ -14,9 +14,10 @@ CELL = re.compile(r"^\s+(\d+)\s+([0-9][0-9.E+-]*)\s+(\S+)$")
 def unit_of(module):
     if "$" not in module:
         return "top level"
-    path = module.split("$", 1)[1].split(".")
-    if "u_rfc" in path and path.index("u_rfc") + 1 < len(path):
-        return path[path.index("u_rfc") + 1]
+    path = [part for part in module.split("$", 1)[1].split(".") if not part.startswith("g_")]
+    for top in ("u_rfc", "u_mc"):
+        if top in path and path.index(top) + 1 < len(path):
+            return path[path.index(top) + 1]
     return "top level"
 
 

@@ -116,6 +116,10 @@ of clocks and random reference pictures in slots 0 and 1.
        the build's largest bit depth, so windows are clamped on both sides at
        once and a chroma plane can be a single block, with 150 random
        commands each.
+   * - ``mc_far_max`` (fractions)
+     - 64x64 bi and 8x4 uni commands at the four corners of the build's
+       largest picture, at its largest bit depth, with vectors far outside
+       each edge, so block coordinates reach their highest values.
    * - ``mc_far_mv`` (fractions)
      - PUs at the four corners and the centre of a 320x192 picture, with
        vectors from -32768 to 32767 that put the window far outside, just
@@ -145,6 +149,11 @@ of clocks and random reference pictures in slots 0 and 1.
    * - ``mc_widths`` (order)
      - Widths 12, 24, 48 and 64 at every height, uni and bi, with output
        ready 50% of clocks.
+   * - ``mc_order_depth`` (order)
+     - 8x4 and 4x8 commands behind an output held for 3,000 clocks, four
+       times, until OrderDepth commands are unfinished and the engine must
+       hold ``cmd_ready_o`` low. The test fails if OrderDepth is never
+       reached.
    * - ``mc_weights`` (weights)
      - Explicit weighting with weights -128, -1, 0, 1, 64, 127 and 255,
        offsets -2048 to 2047 and denominators 0 and 7, on uni and bi

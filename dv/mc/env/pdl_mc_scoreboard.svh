@@ -24,6 +24,7 @@ class pdl_mc_scoreboard;
   longint unsigned commands = 0;
   longint unsigned illegal_commands = 0;
   longint unsigned finished = 0;
+  longint unsigned most_unfinished = 0;  // commands taken and not finished, at most
   longint unsigned beats = 0;
   longint unsigned samples_checked = 0;
   longint unsigned luma_samples = 0;  // of the legal commands accepted
@@ -75,6 +76,7 @@ class pdl_mc_scoreboard;
     if (beats_of_cmd[0].status == McIllegal) illegal_commands++;
     else luma_samples += cmd.w * cmd.h;
     foreach (beats_of_cmd[b]) expected.push_back(beats_of_cmd[b]);
+    if (commands - finished > most_unfinished) most_unfinished = commands - finished;
     accept_cycles.push_back(pdl_mc_log::cycle);
   endfunction
 

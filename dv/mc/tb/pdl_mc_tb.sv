@@ -110,6 +110,9 @@ module pdl_mc_tb;
 
   // COMMAND READY RULES
   int unsigned unfinished;
+  int unsigned most_unfinished = 0;
+
+  final $display("most commands unfinished at once: %0d of %0d", most_unfinished, Cfg.OrderDepth);
 
   always @(posedge clk or negedge tb.rst_n) begin
     if (!tb.rst_n) begin
@@ -132,6 +135,7 @@ module pdl_mc_tb;
                                     tb.prdata[0], unfinished));
       unfinished <= unfinished + int'(tb.cmd_valid && tb.cmd_ready) -
           int'(tb.out_valid && tb.out_ready && tb.out.last);
+      if (unfinished > most_unfinished) most_unfinished <= unfinished;
     end
   end
 

@@ -13,7 +13,9 @@ class pdl_mc_basic_tests extends pdl_mc_test_base;
       "mc_frac_kinds": frac_kinds();
       "mc_far_mv": far_mv();
       "mc_tiny": tiny();
+      "mc_far_max": far_max();
       "mc_widths": widths();
+      "mc_order_depth": order_depth();
       "mc_content": content(8);
       "mc_content10": content(10);
       "mc_depth10": depth10();
@@ -155,6 +157,30 @@ class pdl_mc_basic_tests extends pdl_mc_test_base;
     env.wait_done();
   endtask
 
+  // Far vectors at the corners of the build's largest picture, where block coordinates
+  // reach their highest values
+  task far_max();
+    int unsigned width = Cfg.MaxWidth, height = Cfg.MaxHeight;
+    int values[5] = '{-32768, -1027, 0, 1029, 32767};
+    int unsigned corners[4][2];
+    random_timing();
+    setup(width, height, Cfg.SampleW);
+    foreach (corners[c]) begin
+      corners[c][0] = c % 2 ? width - 64 : 0;
+      corners[c][1] = c / 2 ? height - 64 : 0;
+    end
+    foreach (corners[c])
+      foreach (values[i])
+        foreach (values[j]) begin
+          env.send(bi(corners[c][0], corners[c][1], 64, 64, values[i] + 2, values[j] + 1,
+                      values[4 - j] + 3, values[i] + 2));
+          env.send(uni(corners[c][0] + 56, corners[c][1] + 60, 8, 4, (i + j) % 2, values[j] + 5,
+                       values[i] + 6));
+          throttle();
+        end
+    env.wait_done();
+  endtask
+
   // Pictures down to 8x8, so windows are clamped on both sides at once and a chroma plane
   // can be one block
   task tiny();
@@ -195,6 +221,25 @@ class pdl_mc_basic_tests extends pdl_mc_test_base;
         throttle();
       end
     env.wait_done();
+  endtask
+
+  // Small commands behind a held output, to fill the engine up to OrderDepth commands. The
+  // testbench top checks that cmd_ready_o is low whenever OrderDepth commands are unfinished.
+  task order_depth();
+    env.ports.set_ideal();
+    env.out.ready_percent = 100;
+    setup(256, 128);
+    for (int round = 0; round < 4; round++) begin
+      env.out.hold_until = pdl_mc_log::cycle + 3000;
+      for (int n = 0; n < 40; n++)
+        env.send(n % 2 ? uni(4 * (n % 16), 64, 8, 4, round % 2, 5, 3) :
+                         uni(4 * (n % 16), 32, 4, 8, 1 - round % 2, -7, 2));
+      env.wait_done();
+    end
+    pdl_mc_log::info($sformatf("at most %0d commands unfinished, OrderDepth %0d",
+                               env.scoreboard.most_unfinished, Cfg.OrderDepth));
+    if (env.scoreboard.most_unfinished < Cfg.OrderDepth)
+      pdl_mc_log::error("OrderDepth never reached, so its command-ready rule went unchecked");
   endtask
 
   // Random legal traffic over ffmpeg content at full picture size

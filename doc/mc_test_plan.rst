@@ -120,6 +120,10 @@ of clocks and random reference pictures in slots 0 and 1.
      - 64x64 bi and 8x4 uni commands at the four corners of the build's
        largest picture, at its largest bit depth, with vectors far outside
        each edge, so block coordinates reach their highest values.
+   * - ``mc_full_edges`` (fractions)
+     - 1,000 commands on the edges and in the corners of the build's
+       largest picture of mandelbrot content, at its largest bit depth, with
+       vectors within 32 samples or over the full 16-bit range.
    * - ``mc_far_mv`` (fractions)
      - PUs at the four corners and the centre of a 320x192 picture, with
        vectors from -32768 to 32767 that put the window far outside, just
@@ -146,6 +150,11 @@ of clocks and random reference pictures in slots 0 and 1.
        checked beat by beat as the model gives them.
    * - ``mc_errors_traffic`` (errors)
      - 40 error blocks scattered over both slots under 600 random commands.
+   * - ``mc_edge_errors`` (errors)
+     - Pictures from 8x8 to 128x64 with error blocks in their corners and on
+       their last block row, and 250 commands each placed on an edge or in a
+       corner, with vectors up to a picture width away or over the full
+       16-bit range, so flagged blocks are read through clamped windows.
    * - ``mc_widths`` (order)
      - Widths 12, 24, 48 and 64 at every height, uni and bi, with output
        ready 50% of clocks.
@@ -182,6 +191,11 @@ of clocks and random reference pictures in slots 0 and 1.
        latency, stalls and output ready redrawn every 300 commands.
        ``mc_random10`` is the same at 10 bits over ffmpeg content on the
        large build.
+   * - ``mc_long_latency`` (traffic)
+     - 500 random commands at the build's largest picture and bit depth
+       with answers 100 to 700 clocks late, ports ready 80% of clocks, four
+       port holds of 1,000 to 4,000 clocks and output ready 60% of clocks,
+       so every port runs at its limit of 32 reads in flight.
    * - ``mc_soak`` (traffic)
      - Six phases of 400 commands, each with a new picture size (from the
        build's largest down to 64x56), bit depth (8 and 10 in turn on the

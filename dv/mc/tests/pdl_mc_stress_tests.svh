@@ -20,6 +20,9 @@ class pdl_mc_stress_tests extends pdl_mc_test_base;
       "mc_random10": random_traffic(10, "mandelbrot");
       "mc_reset": reset_traffic();
       "mc_soak": soak();
+      "mc_long_latency": long_latency();
+      "mc_full_edges": full_edges();
+      "mc_edge_errors": edge_errors();
       default: found = 0;
     endcase
   endtask
@@ -427,6 +430,90 @@ class pdl_mc_stress_tests extends pdl_mc_test_base;
     if (env.vif.pslverr_q) pdl_mc_log::error("PSLVERR in the first clock after reset");
     env.apb.idle();
     env.apb.lock.put();
+  endtask
+
+  // Answers 100 to 700 clocks late, so the ports run at the in-flight limit
+  task long_latency();
+    random_timing();
+    env.ports.set_random(100, 700);
+    env.ports.set_stalls(80);
+    env.out.ready_percent = 60;
+    setup(Cfg.MaxWidth, Cfg.MaxHeight, Cfg.SampleW);
+    for (int n = 0; n < 500; n++) begin
+      if (n % 125 == 60)
+        env.ports.add_hold($urandom_range(NumPorts - 1), env.ports.cycle + 10,
+                           1000 + $urandom_range(3000));
+      env.send(env.gen.random_legal());
+      throttle();
+    end
+    env.wait_done();
+    for (int p = 0; p < int'(NumPorts); p++)
+      pdl_mc_log::info($sformatf("port %0d: at most %0d reads in flight", p,
+                                 env.ports.most_in_flight[p]));
+  endtask
+
+  // A random legal command placed on an edge or in a corner of the picture
+  function pdl_mc_cmd_t edge_command(int unsigned range);
+    pdl_mc_cmd_t cmd = env.gen.random_legal();
+    int unsigned width = env.scoreboard.pic_width, height = env.scoreboard.pic_height;
+    int unsigned side = $urandom_range(3);
+    if (side == 0 || $urandom_range(3) == 0) cmd.x = 0;
+    if (side == 1 || $urandom_range(3) == 0) cmd.x = McPosW'(width - cmd.w);
+    if (side == 2 || $urandom_range(3) == 0) cmd.y = 0;
+    if (side == 3 || $urandom_range(3) == 0) cmd.y = McPosW'(height - cmd.h);
+    for (int l = 0; l < 2; l++) begin
+      int mv_x = int'($urandom_range(2 * range)) - int'(range);
+      int mv_y = int'($urandom_range(2 * range)) - int'(range);
+      if ($urandom_range(4) == 0) mv_x = int'($urandom_range(65535)) - 32768;
+      if ($urandom_range(4) == 0) mv_y = int'($urandom_range(65535)) - 32768;
+      cmd.list[l].mv.x = McMvW'(mv_x);
+      cmd.list[l].mv.y = McMvW'(mv_y);
+    end
+    return cmd;
+  endfunction
+
+  // PUs on the edges and in the corners of the build's largest picture
+  task full_edges();
+    random_timing();
+    setup(Cfg.MaxWidth, Cfg.MaxHeight, Cfg.SampleW, "mandelbrot");
+    for (int n = 0; n < 1000; n++) begin
+      env.send(edge_command(128));
+      throttle();
+    end
+    env.wait_done();
+  endtask
+
+  // Error blocks at the edges of small pictures, under windows clamped at those edges
+  task edge_errors();
+    int unsigned sizes[6][2] = '{'{8, 8}, '{16, 8}, '{24, 16}, '{64, 32}, '{128, 64}, '{40, 24}};
+    int unsigned width, height, columns, rows;
+    random_timing();
+    foreach (sizes[s]) begin
+      env.wait_done();
+      env.model.clear_error_blocks();
+      width = sizes[s][0];
+      height = sizes[s][1];
+      setup(width, height, Cfg.SampleW);
+      for (int slot = 0; slot < 2; slot++)
+        for (int plane = 0; plane < 3; plane++) begin
+          columns = (plane == 0 ? width : width / 2) / 4;
+          rows = (plane == 0 ? height : height / 2) / 4;
+          case ((s + slot + plane) % 4)
+            0: env.model.add_error_block(slot, plane, 0, 0);
+            1: env.model.add_error_block(slot, plane, columns - 1, rows - 1);
+            2: env.model.add_error_block(slot, plane, columns - 1, 0);
+            default: env.model.add_error_block(slot, plane, 0, rows - 1);
+          endcase
+          if (columns > 2 && rows > 2)
+            env.model.add_error_block(slot, plane, $urandom_range(columns - 1), rows - 1);
+        end
+      for (int n = 0; n < 250; n++) begin
+        env.send(edge_command(4 * width));
+        throttle();
+      end
+    end
+    env.wait_done();
+    env.model.clear_error_blocks();
   endtask
 
   // SOAK

@@ -70,12 +70,13 @@ Clock and reset
 ---------------
 
 The engine has one clock (``clk_i``, 333 MHz) and one active-low asynchronous
-reset (``rst_ni``). While reset is asserted ``cmd_ready_o``,
-``rd_req_valid_o``, ``out_valid_o``, ``pslverr_o`` and ``irq_o`` are low,
-``rd_rsp_ready_o`` is low and ``pready_o`` is high. In the first clock after
-reset ends every port can take a transfer (a command needs CTRL.ENABLE set
-first). Reset discards every command, fetched block and beat, and returns the
-registers to their reset values.
+reset (``rst_ni``). No port takes a transfer while ``rst_ni`` is low or in
+the first clock after it rises: ``cmd_ready_o``, ``rd_req_valid_o``,
+``rd_rsp_ready_o``, ``out_valid_o``, ``pslverr_o`` and ``irq_o`` are low, and
+an APB access in that time is ignored although ``pready_o`` is high. From the
+second clock edge after reset every port works normally (a command also needs
+CTRL.ENABLE set). Reset discards every command, fetched block and beat, and
+returns the registers to their reset values.
 
 The engine and the memory it reads share one reset. Resetting the engine
 while the memory still has answers in flight for it, or the memory alone,
@@ -288,8 +289,8 @@ With shift1 = BD - 8, for output (i, j) of a W x H plane PU:
   t(i, r) = (sum over k of tapH(fx, k) * win(i + k, r)) >> shift1;
 * vertical: p(i, j) = (sum over k of tapV(fy, k) * t(i, j + k)) >> 6.
 
-t fits 16 bits signed. p is a 17-bit signed predSample (-16,830 to 33,247
-at the extremes). For each fraction pair these equal the standard's results:
+t fits 16 bits signed. p is a 17-bit signed predSample (-16,830 to 33,150
+at 8 bits and -16,880 to 33,247 at 10 bits at the extremes). For each fraction pair these equal the standard's results:
 both fractions zero gives ref << (14 - BD), one zero fraction gives the
 one-dimensional result, and two non-zero fractions the two-dimensional one.
 
@@ -395,14 +396,16 @@ The engine in turn:
   ``y`` below PH / 4, ``plane`` 0 to 2), with the predicting list's slot;
 * keeps each request valid and unchanged until the port accepts it;
 * has at most 32 requests in flight per port (accepted and not yet answered);
-* keeps ``rd_rsp_ready_o`` high at all times outside reset, because every
-  request is made only when its answer has room in the engine.
+* keeps ``rd_rsp_ready_o`` high from the second clock edge after reset,
+  because every request is made only when its answer has room in the
+  engine.
 
 For each list and plane, the engine reads the blocks of the clamped window
 (block columns clamp(ox, 0, PW - 1) / 4 to clamp(ox + W + T - 2, 0, PW - 1) / 4
 and the same for rows), each exactly once, in rows top to bottom and each row
-left to right. A bi-predicted command reads L0 on pipe 0's ports and L1 on
-pipe 1's ports. A uni-predicted command is read whole on one pipe, chosen by
+left to right. A pipe reads its commands in command order, and the planes
+of a command in the order luma, Cb, Cr. A bi-predicted command reads L0 on
+pipe 0's ports and L1 on pipe 1's ports. A uni-predicted command is read whole on one pipe, chosen by
 the engine. Within a pipe, the k-th block read since reset goes to the
 pipe's port k mod (P / 2), so a port that is held delays later blocks of its
 pipe, never reorders them.

@@ -1,0 +1,15 @@
+package pdl_int_env_pkg;
+  import pdl_pkg::*;
+  import pdl_mc_pkg::*;
+  import pdl_tb_build_pkg::NumPorts;
+  import pdl_ref_pkg::*;
+  import pdl_env_pkg::*;
+  import pdl_mc_ref_pkg::*;
+  import pdl_mc_env_pkg::*;
+
+  `include "pdl_int_port_monitor.svh"
+  `include "pdl_int_engine.svh"
+  `include "pdl_int_trace.svh"
+  `include "pdl_int_env.svh"
+
+endpackage

@@ -65,6 +65,15 @@ test: content
 test-mc:
 	$(MAKE) -C dv/mc test JOBS=$(JOBS) MC_BUILD=$(abspath $(BUILD_DIR))/mc
 
+# The engine on the frame store, and the engine's target 2 there (long, outside CI)
+.PHONY: test-int test-int-target
+
+test-int:
+	$(MAKE) -C dv/int test JOBS=$(JOBS) INT_BUILD=$(abspath $(BUILD_DIR))/int
+
+test-int-target:
+	$(MAKE) -C dv/int target JOBS=$(JOBS) INT_BUILD=$(abspath $(BUILD_DIR))/int
+
 # COVERAGE OF THE LAST TEST RUN
 coverage:
 	$(MAKE) -f dv/cov.mk coverage

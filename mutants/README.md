@@ -8,6 +8,26 @@ logic, the fault taken from a fixed operator list) and committed before any
 run. A row leaves the table only if it no longer builds or its line is gone,
 and later draws only add rows.
 
+## Draws
+
+Every draw is `mutants/draw.sh UNIT CONTROL DATA SEED`. The seeds of the frame
+store's rows (M01 to M30) were not written down when they were drawn. The
+engine's rows were drawn on one control and one data line per unit, from the
+`mc` tree as merged before the draw.
+
+| Rows | Unit | Seed |
+|---|---|---|
+| M31, M32 | mc_cmd | 6101 |
+| M33, M34 | mc_fetch | 6102 |
+| M35, M36 | mc_band | 6103 |
+| M37, M38 | mc_filt | 6104 |
+| M39, M40 | mc_wp | 6105 |
+| M41, M42 | mc_out | 6106 |
+| M43, M44 | mc_regs | 6107 |
+
+The files of a unit are `rtl/pdl_UNIT.sv` and `rtl/pdl_UNIT_*.sv`, so the
+share of `mc_fetch` also holds `pdl_mc_fetch_port.sv`.
+
 ## Table
 
 | Column | Content |

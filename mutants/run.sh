@@ -26,6 +26,7 @@ bench_build() {
     regs) make -s -C "$copy/dv/unit/regs" "$copy/build/regs/$build/Vtb_pdl_regs" ;;
     rc) make -s -C "$copy/dv/unit/rc" "$copy/build/vrc/$build/Vtb_pdl_rc" ;;
     top) make -s -C "$copy" -f dv/tb.mk "$copy/build/vtop/$build/Vpdl_tb" ;;
+    mc) make -s -C "$copy/dv/mc" "$copy/build/mc/$build/Vpdl_tb" ;;
     *) echo "unknown bench $bench" && return 1 ;;
   esac
 }
@@ -62,6 +63,11 @@ bench_run() {
     top)
       timeout "$run_limit" "$copy/build/vtop/$build/Vpdl_tb" +test="$name" "${common[@]}" \
         +budget="$args" +content="$root/build/vtop/content/$build" >"$log" 2>&1
+      pass="^TEST $name $build PASSED"
+      fail="^TEST $name $build FAILED" ;;
+    mc)
+      timeout "$run_limit" "$copy/build/mc/$build/Vpdl_tb" +test="$name" "${common[@]}" \
+        +budget="$args" +content="$root/build/mc/content/$build" >"$log" 2>&1
       pass="^TEST $name $build PASSED"
       fail="^TEST $name $build FAILED" ;;
   esac
@@ -191,7 +197,7 @@ if [ ! -s "$selected" ]; then
   exit 1
 fi
 
-# Top-level test content is made once, outside the copies
+# Top-level and engine test content is made once, outside the copies
 for build in small large; do
   if cut -f7 "$selected" | grep -q "^top $build " &&
     ! make -s -f dv/tb.mk "$root/build/vtop/content/$build/mandelbrot_10.yuv" >/dev/null; then
@@ -199,12 +205,19 @@ for build in small large; do
     exit 1
   fi
 done
+for build in small large dual; do
+  if cut -f7 "$selected" | grep -q "^mc $build " &&
+    ! make -s -C dv/mc "$root/build/mc/content/$build/mandelbrot_10.yuv" >/dev/null; then
+    echo "cannot make the engine's $build test content" >&2
+    exit 1
+  fi
+done
 
 copy_tree "$work/base"
 
-# A makefile of the jobs: the base builds, then the rows, the top-level rows first because
-# they take longest, and the base tests last. Each row and base test waits for the base build
-# of its bench. A row whose line is gone from the tree needs no base test.
+# A makefile of the jobs: the base builds, then the rows, the top-level and engine rows first
+# because they take longest, and the base tests last. Each row and base test waits for the
+# base build of its bench. A row whose line is gone from the tree needs no base test.
 while IFS=$'\t' read -r _ _ _ file old _ test _; do
   grep -qF -- "$old" "$file" && echo "$test"
 done <"$selected" | sort -u | tr ' ' '\t' | sed 's/\t/ /5g' >"$tests"
@@ -218,8 +231,8 @@ script=$root/mutants/run.sh
   done
   for first in yes no; do
     while IFS=$'\t' read -r id _ _ _ _ _ test _; do
-      [[ $test == top\ * ]] && top=yes || top=no
-      [ "$top" = "$first" ] || continue
+      [[ $test == top\ * || $test == mc\ * ]] && long=yes || long=no
+      [ "$long" = "$first" ] || continue
       read -r bench build _ <<<"$test"
       base=
       grep -q "^$bench"$'\t'"$build"$'\t' "$tests" && base=base/$bench/$build

@@ -430,6 +430,11 @@ module pdl_rc_bank
   logic     [ DataAddrW-1:0] install_addr;
   install_t [ InstDepth-1:0] inst_q;
   logic     [ InstDepth-1:0] inst_valid_q;
+  logic     [ InstDepth-1:0] inst_valid_d;
+  install_t                  inst_new;
+  // verilator lint_off UNUSEDSIGNAL
+  install_t                  inst_head_d;  // its data is written from inst_q[0]
+  // verilator lint_on UNUSEDSIGNAL
   logic                      dlv_valid_q;
   logic     [   MshrIdW-1:0] dlv_id_q;
   logic     [     DataW-1:0] dlv_data_q;
@@ -461,22 +466,23 @@ module pdl_rc_bank
   assign inst_room = !inst_valid_q[InstDepth-1] || install;
   assign load_inst = mshr_has_way_q[fill_head.id];
   assign load = !fill_empty && (!dlv_valid_q || dlv_done) && (!load_inst || inst_room);
-  assign install_way = (slot_state_i[inst_q[0].slot] == SlotAllocated);
   assign install_addr = DataAddrW'({inst_q[0].set, inst_q[0].way});
+
+  always_comb begin
+    inst_valid_d = inst_valid_q;
+    if (install) begin
+      inst_valid_d = inst_valid_d >> 1;
+    end
+    if (load && load_inst) begin
+      inst_valid_d = (inst_valid_d << 1) | InstDepth'(1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inst_valid_q <= '0;
     end else begin
-      logic [InstDepth-1:0] next_valid;
-      next_valid = inst_valid_q;
-      if (install) begin
-        next_valid = next_valid >> 1;
-      end
-      if (load && load_inst) begin
-        next_valid = (next_valid << 1) | InstDepth'(1);
-      end
-      inst_valid_q <= next_valid;
+      inst_valid_q <= inst_valid_d;
     end
   end
 
@@ -493,32 +499,108 @@ module pdl_rc_bank
     end
   end
 
+  always_comb begin
+    inst_new.set  = mshr_set_q[fill_head.id];
+    inst_new.way  = mshr_way_q[fill_head.id];
+    inst_new.slot = mshr_key_q[fill_head.id].slot;
+    inst_new.data = fill_head.samples;
+  end
+
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < InstDepth; i++) begin
       if (load && load_inst && (int'(inst_tail) == i)) begin
-        inst_q[i].set  <= mshr_set_q[fill_head.id];
-        inst_q[i].way  <= mshr_way_q[fill_head.id];
-        inst_q[i].slot <= mshr_key_q[fill_head.id].slot;
-        inst_q[i].data <= fill_head.samples;
+        inst_q[i] <= inst_new;
       end else if (install && (i + 1 < InstDepth)) begin
         inst_q[i] <= inst_q[i+1];
       end
     end
   end
 
-  logic [DataW-1:0] data_rdata;
+  // Head of the install buffer in the next clock
+  always_comb begin
+    inst_head_d = install ? inst_q[1] : inst_q[0];
+    if (load && load_inst && (inst_tail == '0)) begin
+      inst_head_d = inst_new;
+    end
+  end
 
-  pdl_ram_1rw #(
-      .Words(Sets * Ways),
-      .Width(DataW)
-  ) u_data (
-      .clk_i  (clk_i),
-      .en_i   (l3_hit_q || (install && install_way)),
-      .we_i   (!l3_hit_q),
-      .addr_i (l3_hit_q ? l3_addr_q : install_addr),
-      .wdata_i(inst_q[0].data),
-      .rdata_o(data_rdata)
-  );
+  // DATA ACCESS, DECIDED A CLOCK AHEAD
+  // The read of a hit or the write of an install is chosen in L2 and kept in
+  // registers of its own for each row of data macros, so the macro pins are
+  // driven by a register and its wire.
+  localparam int unsigned DataWords = Sets * Ways;
+  localparam int unsigned MacroWords = 256;  // depth of one data macro
+  localparam int unsigned RowWords = (DataWords < MacroWords) ? DataWords : MacroWords;
+  localparam int unsigned DataRows = (DataWords + RowWords - 1) / RowWords;
+  localparam int unsigned RowAddrW = $clog2(RowWords);
+  localparam int unsigned DataRowW = (DataRows > 1) ? $clog2(DataRows) : 1;
+
+  logic                               next_hit;
+  logic                               next_install_way;
+  logic                               next_en;
+  logic [DataAddrW-1:0]               next_addr;
+  logic [ DataRowW-1:0]               next_row;
+  logic                               install_way_q;
+  logic [ DataRows-1:0]               row_en_q;
+  logic [ DataRows-1:0]               row_we_q;
+  logic [ DataRows-1:0][RowAddrW-1:0] row_addr_q;
+  logic [ DataRowW-1:0]               read_row_q;
+  logic [ DataRows-1:0][   DataW-1:0] row_rdata;
+  logic [    DataW-1:0]               data_rdata;
+
+  assign next_hit = lookup && hit;
+  assign next_install_way = (slot_state_i[inst_head_d.slot] == SlotAllocated);
+  assign next_en = next_hit || (inst_valid_d[0] && next_install_way);
+  assign next_addr = next_hit ? DataAddrW'({l2_set_q, hit_way})
+      : DataAddrW'({inst_head_d.set, inst_head_d.way});
+  assign next_row = (DataRows > 1) ? DataRowW'(next_addr >> RowAddrW) : '0;
+
+  // The slot state of an install is sampled a clock early. A line installed in
+  // the clock its slot leaves SlotAllocated is still cleared, because the
+  // release waits for the install buffer to drain before the walk starts.
+  assign install_way = install_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_way_q <= 1'b0;
+      row_en_q      <= '0;
+    end else begin
+      install_way_q <= next_install_way;
+      for (int r = 0; r < DataRows; r++) begin
+        row_en_q[r] <= next_en && (next_row == DataRowW'(r));
+      end
+    end
+  end
+
+  // A row loads its address and write enable only when it is accessed, which
+  // also keeps synthesis from merging the rows' registers into one.
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < DataRows; r++) begin
+      if (next_en && (next_row == DataRowW'(r))) begin
+        row_we_q[r]   <= !next_hit;
+        row_addr_q[r] <= RowAddrW'(next_addr);
+      end
+    end
+    if (l3_hit_q) begin
+      read_row_q <= (DataRows > 1) ? DataRowW'(l3_addr_q >> RowAddrW) : '0;
+    end
+  end
+
+  for (genvar r = 0; r < DataRows; r++) begin : g_data
+    pdl_ram_1rw #(
+        .Words(RowWords),
+        .Width(DataW)
+    ) u_data (
+        .clk_i  (clk_i),
+        .en_i   (row_en_q[r]),
+        .we_i   (row_we_q[r]),
+        .addr_i (row_addr_q[r]),
+        .wdata_i(inst_q[0].data),
+        .rdata_o(row_rdata[r])
+    );
+  end
+
+  assign data_rdata = row_rdata[read_row_q];
 
   // DELIVERY TO WAITING ENTRIES
   logic [NumPorts-1:0] scan_room;
@@ -799,8 +881,33 @@ module pdl_rc_bank
   a_valid_not_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       l2_valid_q |-> (way_valid & way_pending) == '0);
+  a_access_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l3_hit_q |-> row_en_q == (DataRows'(1) << row_of(
+      l3_addr_q
+  )) && !row_we_q[row_of(
+      l3_addr_q
+  )] && row_addr_q[row_of(
+      l3_addr_q
+  )] == RowAddrW'(l3_addr_q));
+  a_access_install :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      install && install_way |-> row_en_q == (DataRows'(1) << row_of(
+      install_addr
+  )) && row_we_q[row_of(
+      install_addr
+  )] && row_addr_q[row_of(
+      install_addr
+  )] == RowAddrW'(install_addr));
+  a_access_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !l3_hit_q && !(install && install_way) |-> row_en_q == '0);
   a_credit_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q[0] <= CreditW'(QueueDepth));
+
+  function automatic logic [DataRowW-1:0] row_of(logic [DataAddrW-1:0] addr);
+    return (DataRows > 1) ? DataRowW'(addr >> RowAddrW) : '0;
+  endfunction
 
   function automatic logic [NumMshrs-1:0] key_match();
     logic [NumMshrs-1:0] v;

@@ -79,7 +79,8 @@ set wr_ready [get_ports wr_ready_o]
 set counters [matching [all_registers -data_pins] {u_cnt/}]
 set table_rows [matching [all_registers -clock_pins] {u_table/committed_q}]
 set macros [get_cells -hierarchical -filter "ref_name =~ fakeram*"]
-set data_addr [matching [get_pins -of_objects $macros -filter "direction == input"] {u_data/.*addr_in}]
+set data_addr [matching [get_pins -of_objects $macros -filter "direction == input"] \
+  {u_data/.*(addr|ce|we)_in}]
 foreach {name objects} [list rd_ready $rd_ready wr_ready $wr_ready counters $counters \
     table_rows $table_rows data_addr $data_addr] {
   if {[llength $objects] == 0} {
@@ -91,7 +92,7 @@ named_path "read port valid and request to ready" -to $rd_ready
 named_path "write port ready" -to $wr_ready
 named_path "request counts into the counters" -to $counters
 named_path "committed-row bitmap to its readers" -from $table_rows
-named_path "cache data address to the macros" -to $data_addr
+named_path "cache data address and enables to the macros" -to $data_addr
 named_path "read response ready into the output queues" -from [get_ports rd_rsp_ready_i*]
 
 # WORST PATHS IN FULL

@@ -27,7 +27,8 @@ G     Port checks, bank choice, round-robin grant with port heads first, reorder
 L1    Registered crossbar. Tag read of the set in the four 1R1W tag files.
 L2    Tag compare, valid and pending flops, MSHR match. One decision: hit,
       merge, retry, allocate or park. Allocation writes the tag, clears valid,
-      sets pending and fills the MSHR at the end of this clock.
+      sets pending and fills the MSHR at the end of this clock. The data SRAM
+      access of L3 (the read of a hit, else an install) is chosen here.
 L3    Outcome written to the reorder entry. Data SRAM read for a hit.
 L4    Data SRAM output pushed into the bank's write queue for the port.
 W     Per-port write arbiter writes one entry of the reorder RAM per clock.
@@ -68,11 +69,20 @@ data port.
 
 The oldest line of the install buffer is installed in a clock in which L3 does
 not read the data SRAM. The install sets valid, clears pending and writes the
-data, unless the slot has left ALLOCATED, in which case only pending is
-cleared. The way stays pending from allocation to install, whether or not its
+data, unless the slot had left ALLOCATED in the clock before, in which case
+only pending is cleared. The way stays pending from allocation to install, whether or not its
 MSHR has already been freed. The slot of every line in the install buffer
 counts as busy for the slot idle report, so no line of a released picture can
 be installed after its invalidation walk.
+
+Because the data SRAM of a lookup bank spans 30 or 35 macros, its address,
+enable and write enable are not multiplexed at L3. The access is chosen at L2
+from the hit and from the line that will head the install buffer in the next
+clock, and each row of macros (256 words, one macro deep) has its own
+registers for them. A row loads its address and write enable only when it is
+accessed. The slot state of an install is therefore sampled a clock early. A
+line installed in the clock its slot leaves ALLOCATED is still cleared by the
+walk, because the release waits for the install buffer to drain.
 
 A line that has lost eight clocks to data reads takes a lookup slot: the grant
 is withheld for one clock, and the bubble reaches L3 three clocks later. The

@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second reading of the plan against the requirements added DR13 to
 DR18, and DR19 reviews the install buffer added to the cache later. A
-reading of the landed RTL added DR20 to DR26. Each row names the test or run
+reading of the landed RTL added DR20 to DR26, and DR29 comes from the
+synthesis timing of the large build. Each row names the test or run
 that covers it.
 
 .. list-table::
@@ -147,3 +148,8 @@ that covers it.
      - medium
      - A one-beat skid register in front of the compressor, so the ready comes from flops. The rate stays one beat per clock.
      - every write test on both builds; ``wr_rate``
+   * - DR29
+     - In the large build the data SRAM address of a lookup bank passes a multiplexer selected by ``l3_hit_q`` (hit address or install address) and then fans out to 35 macros. It meets 3.0 ns by only +175.9 ps before placement, with no wire, so the wires to the macros may not fit after placement.
+     - medium
+     - The access of L3 is chosen a clock earlier, at L2, and each row of data macros has its own address, enable and write enable registers, so the macro pins are driven by a register and its wire. The latency of a head hit is unchanged at 7 clocks.
+     - pdl_rc unit tests and every ``rd_`` top-level test on both builds, with the assertions ``a_access_hit``, ``a_access_install`` and ``a_access_idle``; ``make synth-large``; ``syn/pnr.sh rc_bank``

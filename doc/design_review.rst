@@ -159,6 +159,12 @@ it.
      - D is the largest number of words that can wait for one bank between the packer and the bank port, PackOutDepth + StageDepth + PoolDepth = 28. ``run_ahead_words`` in ``pdl_pkg`` computes it from the constants that ``pdl_rfc`` passes to ``pdl_bsch``, and the threshold and the configuration check share it. The reset values of WAKE_THRESHOLD do not change.
      - top-level ``pwr_wake_reads`` on both builds (passes with D = 16 as well, see the known-issues list); the register bench's threshold and CFG_ERR checks at 191 wake settings
 
+   * - DR29
+     - In the large build the data SRAM address of a lookup bank passes a multiplexer selected by ``l3_hit_q`` (hit address or install address) and then fans out to 35 macros. It meets 3.0 ns by only +175.9 ps before placement, with no wire, so the wires to the macros may not fit after placement.
+     - medium
+     - The access of L3 is chosen a clock earlier, at L2, and each row of data macros has its own address, enable and write enable registers, so the macro pins are driven by a register and its wire. The latency of a head hit is unchanged at 7 clocks.
+     - pdl_rc unit tests and every ``rd_`` top-level test on both builds, with the assertions ``a_access_hit``, ``a_access_install`` and ``a_access_idle``; ``make synth-large``; ``syn/pnr.sh rc_bank``
+
 Motion-compensation engine
 --------------------------
 

@@ -15,7 +15,7 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 
 # README test command. One make runs every stage under one job server, so the mutants and
 # the proofs run beside the tests, and the coverage report waits for the data of every test.
-ci: ci-coverage mutants formal lint elab
+ci: ci-coverage mutants formal lint elab test-mc test-int
 
 ci-coverage: test
 	$(MAKE) -f dv/cov.mk coverage
@@ -63,6 +63,9 @@ test: content
 .PHONY: test-mc
 
 test-mc:
+	$(MAKE) -C dv/mc/unit/model test JOBS=$(JOBS) BUILD=$(abspath $(BUILD_DIR))/mc/model
+	$(MAKE) -C dv/mc/unit/fetch all JOBS=$(JOBS) BUILD_DIR=$(abspath $(BUILD_DIR))/mc_front
+	$(MAKE) -C dv/mc/unit/filt test JOBS=$(JOBS) BUILD_DIR=$(abspath $(BUILD_DIR))/mc_filt
 	$(MAKE) -C dv/mc test JOBS=$(JOBS) MC_BUILD=$(abspath $(BUILD_DIR))/mc
 
 # The engine on the frame store, and the engine's target 2 there (long, outside CI)

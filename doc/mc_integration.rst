@@ -90,6 +90,15 @@ Tests
        flagged and both end with status 1 (read error). A command of the other
        picture behind them completes clean, and a command sent after the
        release gets errors too.
+   * - ``int_release_in_flight``
+     - small, large
+     - A 64x64 bi-predicted command reads L0 from a finished picture while the
+       output is held, so the engine stops fetching part of the way through
+       the PU, and the L0 slot is released there. The L0 reads after the
+       release must be answered with errors, so the early beats leave
+       unflagged and later ones are flagged, and the command ends with
+       status 1. The failing reads are taken from the port monitor
+       afterwards, and the kept beats are then compared with the model's.
    * - ``int_two_engines``
      - dual
      - Engine 0 waits at the watermark of a picture that the write port is
@@ -99,11 +108,11 @@ Tests
      - small, large
      - Target 2 below.
 
-The release case has a determinate set of failing reads, because every read
-of the released slot is still held when the release takes effect. A release
-that meets a PU part-way through its reads, where early beats may leave
-unflagged, is left to the engine's own tests with the port model's error
-answers.
+In ``int_release`` the set of failing reads is known in advance, because
+every read of the released slot is still held when the release takes effect.
+In ``int_release_in_flight`` it is known only after the run. Each L0 block of
+that PU is read once, so the blocks answered with errors fix the expected
+beats exactly.
 
 Target 2
 --------

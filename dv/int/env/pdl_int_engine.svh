@@ -14,6 +14,12 @@ class pdl_int_engine;
   pdl_mc_out_monitor  out;
   pdl_mc_cmd_gen      gen;
 
+  // BEATS KEPT FOR A LATER CHECK
+  // Where the set of failing reads is known only afterwards, the beats are kept here and
+  // compared once the model has been told which reads failed.
+  bit               capture = 0;
+  pdl_mc_exp_beat_t captured[$];
+
   // EXPECTED COUNTS SINCE THE LAST COUNTER CLEAR
   longint unsigned commands_sent = 0;
   longint unsigned blocks_expected = 0;
@@ -42,10 +48,62 @@ class pdl_int_engine;
   // Called on every falling edge
   function void step();
     reads.step();
-    if (vif.rst_n) begin
-      cmd.step();
+    if (!vif.rst_n) return;
+    cmd.step();
+    if (!capture) begin
       out.step();
+      return;
     end
+    if (vif.out_fire_q) captured.push_back(beat_from10(vif.out_q));
+    vif.out_ready = pdl_mc_log::cycle >= out.hold_until && $urandom_range(99) < out.ready_percent;
+  endfunction
+
+  function int unsigned captured_commands();
+    int unsigned count = 0;
+    foreach (captured[i]) if (captured[i].last) count++;
+    return count;
+  endfunction
+
+  // Compares the kept beats with the model's, which then replace the scoreboard's
+  // expectations taken at acceptance
+  function void check_captured(pdl_mc_cmd_t commands[$]);
+    pdl_mc_exp_beat_t wanted[$];
+    int unsigned wrong = 0;
+    foreach (commands[i])
+      model.expect_beats(commands[i], scoreboard.pic_width, scoreboard.pic_height,
+                         scoreboard.bit_depth, wanted);
+    if (wanted.size() != captured.size())
+      pdl_log::error($sformatf("engine %0d: %0d beats kept, the model gives %0d", index,
+                               captured.size(), wanted.size()));
+    foreach (wanted[i]) begin
+      if (i >= captured.size()) break;
+      if (beats_equal(captured[i], wanted[i])) begin
+        if (wanted[i].err) scoreboard.flagged_beats++;
+        scoreboard.samples_checked += wanted[i].count;
+      end else begin
+        wrong++;
+        if (wrong <= 12)
+          pdl_log::error($sformatf("engine %0d beat %0d\n    seen     %s\n    expected %s", index, i,
+                                   beat_string(captured[i]), beat_string(wanted[i])));
+      end
+      if (!wanted[i].last) continue;
+      scoreboard.finished++;
+      if (wanted[i].status == McReadErr) begin
+        scoreboard.read_err = 1;
+        scoreboard.read_error_commands++;
+      end
+      if (wanted[i].status != McDone && !scoreboard.fail_valid) begin
+        scoreboard.fail_valid = 1;
+        scoreboard.fail_id = wanted[i].id;
+        scoreboard.fail_status = wanted[i].status;
+      end
+    end
+    if (wrong > 12) pdl_log::errors += wrong - 12;
+    scoreboard.beats += captured.size();
+    scoreboard.expected.delete();
+    scoreboard.accept_cycles.delete();
+    scoreboard.first_pending = 1;
+    captured.delete();
   endfunction
 
   // The engine and the frame store share their reset

@@ -16,6 +16,7 @@ class pdl_int_port_monitor;
   longint unsigned watermark_clocks[NumSlots];  // a request waiting in a row not committed
   int unsigned     most_in_flight[];
   int unsigned     mismatches = 0;
+  pdl_rd_req_t     error_log[$];  // blocks answered with an error, in order of answer
 
   // RELEASE ORDER
   // A read accepted at the edge that ends a RELEASE access is still checked against the
@@ -45,6 +46,7 @@ class pdl_int_port_monitor;
       most_in_flight[p] = 0;
     end
     foreach (watermark_clocks[s]) watermark_clocks[s] = 0;
+    error_log.delete();
   endfunction
 
   function void release_later(int unsigned slot);
@@ -111,7 +113,10 @@ class pdl_int_port_monitor;
     end
     item = expected[port].pop_front();
     answers[port]++;
-    if (vif.rsp_q[port].err) error_answers[port]++;
+    if (vif.rsp_q[port].err) begin
+      error_answers[port]++;
+      error_log.push_back(item.request);
+    end
     if (vif.rsp_q[port].err != item.err || vif.rsp_q[port].samples !== item.samples)
       mismatch($sformatf("port %0d slot %0d plane %0d x %0d y %0d: err %0b %h, expected %0b %h",
                          port, item.request.slot, item.request.plane, item.request.x,

@@ -356,6 +356,97 @@ class pdl_int_tests extends pdl_top_test;
     release_all();
   endtask
 
+  // RELEASE IN FLIGHT
+  // A 64x64 bi-predicted command reads L0 from a finished picture and L1 from another. The
+  // output is held, so the engine stops fetching part of the way through the PU, and the L0
+  // slot is released there. The reads of L0 after the release are answered with errors, so
+  // early beats leave unflagged and later ones flagged. Which reads fail is known only
+  // afterwards, from the port monitor, so the beats are kept and compared at the end. Each
+  // L0 block is read once, which makes that set exact.
+  task release_in_flight_test(int unsigned width, int unsigned height, bit bd10);
+    pdl_geometry geometry = new(64, width, height, bd10);
+    pdl_picture first, second;
+    pdl_mc_cmd_t large_pu, other, commands[$];
+    pdl_rd_req_t reads[$];
+    longint unsigned taken, accepted;
+    int unsigned pipe_ports = pdl_mc_tb_build_pkg::NumPorts / 2;
+    bit done;
+
+    start(geometry);
+    first = picture("first", geometry, pdl_picture::ContentImage, "mandelbrot");
+    second = picture("second", geometry, pdl_picture::ContentImage, "testsrc2_noisy");
+    open_slot(3, 0);
+    open_slot(4);
+    queue_rows(3, geometry, first, 0, geometry.height_ctus - 1, 0, 2);
+    queue_rows(4, geometry, second, 0, geometry.height_ctus - 1, 1, 2);
+    wr.run();
+    check_all();
+    give_picture(3, first);
+    give_picture(4, second);
+
+    engine.clear_counters();
+    ports.clear();
+    large_pu = engine.gen.base(128, 128, 64, 64);
+    engine.gen.set_mv(large_pu, 0, 5, -3);
+    engine.gen.set_mv(large_pu, 1, -7, 9);
+    large_pu.list[0].slot = 3;
+    large_pu.list[1].slot = 4;
+    other = engine.gen.base(64, 64, 16, 16);
+    engine.gen.set_mv(other, 0, -9, 3);
+    engine.gen.set_mv(other, 1, 14, -6);
+    other.list[0].slot = 4;
+    other.list[1].slot = 4;
+    commands = '{large_pu, other};
+    engine.model.expect_reads(commands[0], 0, width, height, geometry.depth, reads);
+
+    // Fetch stops when the output path is full
+    engine.capture = 1;
+    engine.out.hold_until = pdl_mc_log::cycle + 1_000_000;
+    foreach (commands[i]) engine.send(commands[i]);
+    do begin
+      taken = ports.sum(ports.requests, 0, pipe_ports);
+      env.wait_cycles(500);
+    end while (ports.sum(ports.requests, 0, pipe_ports) != taken);
+    accepted = ports.sum(ports.requests, 0, pipe_ports);
+    if (accepted == 0 || accepted >= reads.size())
+      pdl_log::error($sformatf("%0d of the %0d L0 reads taken at the release, which should fall inside the PU",
+                               accepted, reads.size()));
+
+    irq_allowed[IrqReleased] = 1;
+    irq_allowed[IrqRdErr] = 1;
+    host.release_slot(3);
+    ports.release_later(3);
+    forget(3);
+    engine.out.hold_until = 0;
+    while (engine.captured_commands() < commands.size()) env.wait_cycles(16);
+    env.wait_cycles(64);
+    engine.reads.resolve();
+
+    // The failing reads, as the frame store answered them
+    foreach (ports.error_log[i]) begin
+      if (ports.error_log[i].slot != 3)
+        pdl_log::error($sformatf("error answer for slot %0d", ports.error_log[i].slot));
+      engine.model.add_error_block(ports.error_log[i].slot, ports.error_log[i].plane,
+                                   ports.error_log[i].x, ports.error_log[i].y);
+    end
+    if (ports.error_log.size() == 0 || ports.error_log.size() > reads.size() - accepted)
+      pdl_log::error($sformatf("%0d error answers with %0d of %0d L0 reads taken before the release",
+                               ports.error_log.size(), accepted, reads.size()));
+    engine.capture = 0;
+    engine.check_captured(commands);
+    engine.check_registers(bench.engine_error_answers(0));
+    if (engine.scoreboard.read_error_commands != 1)
+      pdl_log::error($sformatf("%0d commands ended with a read error, 1 expected",
+                               engine.scoreboard.read_error_commands));
+    pdl_log::info($sformatf("%0d of %0d L0 reads taken before the release, %0d error answers, %0d flagged beats",
+                            accepted, reads.size(), ports.error_log.size(),
+                            engine.scoreboard.flagged_beats));
+    host.wait_free(3, 40_000, done);
+    if (!done) pdl_log::error("slot 3 not FREE after its release");
+    check_all();
+    release_all();
+  endtask
+
   // TWO ENGINES
   // Engine 0 reads a picture that the write port is still writing and waits at its
   // watermark, while engine 1 completes its commands on a finished picture. Engine 0
@@ -450,6 +541,7 @@ class pdl_int_tests extends pdl_top_test;
       "int_trace_random": trace_test(0, 640, 360, large_build);
       "int_watermark": watermark_test(640, 360, large_build);
       "int_release": release_test(640, 360, large_build);
+      "int_release_in_flight": release_in_flight_test(640, 360, large_build);
       "int_two_engines": two_engines_test(640, 360);
       "int_trace_full":
       trace_test(1, large_build ? 3840 : 1920, large_build ? 2160 : 1080, large_build, 1, 4, 1);

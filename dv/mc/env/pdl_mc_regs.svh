@@ -17,5 +17,3 @@ localparam logic [ApbAddrW-1:0] McRegCntFetchWait = 12'h040;
 localparam logic [ApbAddrW-1:0] McRegCntClear = 12'h044;
 
 localparam logic [ApbDataW-1:0] McIdValue = 32'h4D43_0100;
-localparam int unsigned McIrqCmdErr = 0;
-localparam int unsigned McIrqReadErr = 1;

@@ -11,7 +11,6 @@ class pdl_mc_scoreboard;
   // COMMAND TIMING
   longint unsigned accept_cycles[$];  // commands whose first beat has not left
   bit              first_pending = 1;  // the next beat starts a command
-  longint unsigned first_accept_cycle = 0;
   bit              batch_armed = 0;  // the next command starts a measured batch
   longint unsigned batch_start_cycle = 0;
   longint unsigned last_beat_cycle = 0;
@@ -67,7 +66,6 @@ class pdl_mc_scoreboard;
       pdl_mc_log::error($sformatf("model gives no beat for command id %0d", cmd.id));
       return;
     end
-    if (commands == 0) first_accept_cycle = pdl_mc_log::cycle;
     if (batch_armed) begin
       batch_armed = 0;
       batch_start_cycle = pdl_mc_log::cycle;
@@ -128,8 +126,8 @@ class pdl_mc_scoreboard;
 
   function string summary();
     return $sformatf(
-        "%0d commands (%0d illegal), %0d beats, %0d samples checked, %0d flagged beats, %0d read-error commands, %0d mismatches",
-        commands, illegal_commands, beats, samples_checked, flagged_beats, read_error_commands,
-        mismatches);
+        "%0d commands (%0d illegal, %0d luma samples), %0d beats, %0d samples checked, %0d flagged beats, %0d read-error commands, %0d mismatches",
+        commands, illegal_commands, luma_samples, beats, samples_checked, flagged_beats,
+        read_error_commands, mismatches);
   endfunction
 endclass

@@ -36,7 +36,6 @@ interface pdl_mc_tb_if (
   // what the last rising edge transferred.
   logic                cmd_fire_q;
   logic                cmd_stall_q;
-  logic                cmd_ready_q;
   logic                out_fire_q;
   logic                out_held_q;
   pdl_mc_beat10_t      out_q;
@@ -50,7 +49,6 @@ interface pdl_mc_tb_if (
     rst_n_q     <= rst_n;
     cmd_fire_q  <= cmd_valid && cmd_ready;
     cmd_stall_q <= cmd_valid && !cmd_ready;
-    cmd_ready_q <= cmd_ready;
     out_fire_q  <= out_valid && out_ready;
     out_held_q  <= out_valid && !out_ready;
     out_q       <= out;

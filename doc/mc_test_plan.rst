@@ -81,6 +81,9 @@ status is ``known`` runs but does not fail ``make test-mc``. One line is run
 with ``make -C dv/mc run BUILD=<build> TEST=<test> SEED=<seed> BUDGET=<budget>``
 and one list with ``make -C dv/mc list LIST=tests/<list>``.
 
+The 106 runs of the lists take about 8 minutes of CPU time after the three
+model builds.
+
 The ffmpeg content (testsrc2 and mandelbrot through the noise filter, 8 and
 10 bits) is generated at the build's largest picture size before the first
 run, and a test crops it at the top left.
@@ -201,27 +204,27 @@ of clocks and random reference pictures in slots 0 and 1.
        build's largest down to 64x56), bit depth (8 and 10 in turn on the
        large build), pictures, port timing, error blocks and output ready,
        with port holds of 500 to 3,000 clocks and 5% illegal commands.
-   * - ``mc_regs`` (registers)
+   * - ``mc_regs`` (regs)
      - Reset value of every register, refused writes to read-only registers,
        unlisted addresses (refused, read as zero), partial strobes, values
        out of range, the range ends of PIC_WIDTH and PIC_HEIGHT, and no
        command taken while CTRL.ENABLE is clear.
-   * - ``mc_regs_busy`` (registers)
+   * - ``mc_regs_busy`` (regs)
      - Geometry and bit-depth writes refused while a held port keeps a
        command unfinished, then taken when idle and used by the next
        command, then writes under a stream of commands.
-   * - ``mc_counters`` (registers)
+   * - ``mc_counters`` (regs)
      - Every counter but CNT_FETCH_WAIT equal to the testbench's count after
        traffic and after a clear, CNT_OUT_HELD and CNT_COMMANDS read at
        random clocks against the events up to two clocks before the read and
        after the clear, and CNT_FETCH_WAIT rising by at least 1,500 over a
        2,000-clock hold.
-   * - ``mc_irq`` (registers)
+   * - ``mc_irq`` (regs)
      - CMD_ERR and READ_ERR, their enables, ``irq_o`` one clock after
        IRQ_ENABLE and IRQ_STATUS change, write-one-to-clear, and FAIL_ID:
        first failure kept, bit 8 clear changes nothing, bit 8 set clears
        VALID only, and the next failure recorded.
-   * - ``mc_enable_toggle`` (registers)
+   * - ``mc_enable_toggle`` (regs)
      - CTRL.ENABLE cleared for 200 to 1,000 clocks eight times under random
        traffic. Commands already taken finish and none is taken meanwhile.
    * - ``mc_reset`` (reset)
@@ -233,6 +236,221 @@ of clocks and random reference pictures in slots 0 and 1.
      - Lone 8x8 commands, uni and bi, on ideal ports.
    * - ``mc_rate_cu8`` to ``mc_rate_cu64`` (rate)
      - Target 1 on the small and large builds, see below.
+
+Seeds
+-----
+
+Each run has its own fixed seed, given in its list and repeated here. The
+lists are the groups in brackets in the table above (``dv/mc/tests/mc_<group>.list``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - List
+     - small
+     - large
+     - dual
+   * - ``mc_smoke``
+     - mc_smoke
+     - 2101
+     - 2202
+     - 2303
+   * - ``mc_shapes_uni``
+     - mc_shapes
+     - 2104
+     - 2206
+     - 2308
+   * - ``mc_shapes_bi``
+     - mc_shapes
+     - 2105
+     - 2207
+     - 2309
+   * - ``mc_fractions``
+     - mc_fractions
+     - 2110
+     - 2213
+     - 2316
+   * - ``mc_frac_kinds``
+     - mc_fractions
+     - 2111
+     - 2214
+     - 2317
+   * - ``mc_far_mv``
+     - mc_fractions
+     - 2112
+     - 2215
+     - 2318
+   * - ``mc_tiny``
+     - mc_fractions
+     - 2190
+     - 2290
+     - 2390
+   * - ``mc_far_max``
+     - mc_fractions
+     - 2195
+     - 2295
+     - 2395
+   * - ``mc_full_edges``
+     - mc_fractions
+     - 2198
+     - 2298
+     - 2398
+   * - ``mc_extreme``
+     - mc_extremes
+     - 2119
+     - 2221
+     - 2326
+   * - ``mc_content``
+     - mc_extremes
+     - 2120
+     - 2224
+     - 2327
+   * - ``mc_extreme10``
+     - mc_extremes
+     - not run
+     - 2222
+     - not run
+   * - ``mc_depth10``
+     - mc_extremes
+     - not run
+     - 2223
+     - not run
+   * - ``mc_content10``
+     - mc_extremes
+     - not run
+     - 2225
+     - not run
+   * - ``mc_errors``
+     - mc_errors
+     - 2128
+     - 2230
+     - 2332
+   * - ``mc_errors_traffic``
+     - mc_errors
+     - 2129
+     - 2231
+     - 2333
+   * - ``mc_edge_errors``
+     - mc_errors
+     - 2199
+     - 2299
+     - 2399
+   * - ``mc_widths``
+     - mc_order
+     - 2134
+     - 2235
+     - 2336
+   * - ``mc_order_depth``
+     - mc_order
+     - 2196
+     - 2296
+     - 2396
+   * - ``mc_weights``
+     - mc_weights
+     - 2137
+     - 2238
+     - 2340
+   * - ``mc_weights10``
+     - mc_weights
+     - not run
+     - 2239
+     - not run
+   * - ``mc_illegal``
+     - mc_illegal
+     - 2141
+     - 2242
+     - 2343
+   * - ``mc_backpressure``
+     - mc_traffic
+     - 2144
+     - 2248
+     - 2352
+   * - ``mc_port_hold``
+     - mc_traffic
+     - 2145
+     - 2249
+     - 2353
+   * - ``mc_port_hold_traffic``
+     - mc_traffic
+     - 2146
+     - 2250
+     - 2354
+   * - ``mc_random``
+     - mc_traffic
+     - 2147
+     - 2251
+     - 2355
+   * - ``mc_soak``
+     - mc_traffic
+     - 2193
+     - 2293
+     - 2393
+   * - ``mc_long_latency``
+     - mc_traffic
+     - 2197
+     - 2297
+     - 2397
+   * - ``mc_random10``
+     - mc_traffic
+     - not run
+     - 2291
+     - not run
+   * - ``mc_regs``
+     - mc_regs
+     - 2156
+     - 2260
+     - 2364
+   * - ``mc_regs_busy``
+     - mc_regs
+     - 2157
+     - 2261
+     - 2365
+   * - ``mc_counters``
+     - mc_regs
+     - 2158
+     - 2262
+     - 2366
+   * - ``mc_irq``
+     - mc_regs
+     - 2159
+     - 2263
+     - 2367
+   * - ``mc_enable_toggle``
+     - mc_regs
+     - 2194
+     - 2294
+     - 2394
+   * - ``mc_reset``
+     - mc_reset
+     - 2168
+     - 2269
+     - 2370
+   * - ``mc_latency``
+     - mc_rate
+     - 2171
+     - 2276
+     - 2381
+   * - ``mc_rate_cu8``
+     - mc_rate
+     - 2172
+     - 2277
+     - not run
+   * - ``mc_rate_cu16``
+     - mc_rate
+     - 2173
+     - 2278
+     - not run
+   * - ``mc_rate_cu32``
+     - mc_rate
+     - 2174
+     - 2279
+     - not run
+   * - ``mc_rate_cu64``
+     - mc_rate
+     - 2175
+     - 2280
+     - not run
 
 Design review findings
 ----------------------

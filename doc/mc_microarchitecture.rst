@@ -156,8 +156,8 @@ Timing notes
 
 * The legality check and window arithmetic of ``pdl_mc_cmd`` take one clock
   each. The widest operation is a three-operand 16-bit add.
-* The stall chain through the three stages of ``pdl_mc_cmd`` reaches
-  ``cmd_ready_o`` through three gates after the job queues' full flags and
-  the work compare.
+* The stall chain of ``pdl_mc_cmd`` starts at the job queues' full flags
+  and the work compare and passes one ready term per stage on its way to
+  ``cmd_ready_o``. No synthesis run has timed it yet.
 * The output beat passes a 16-entry multiplexer on the order queue and an
   OutFifoDepth-entry multiplexer on the output queues before the port.

@@ -81,6 +81,9 @@ status is ``known`` runs but does not fail ``make test-mc``. One line is run
 with ``make -C dv/mc run BUILD=<build> TEST=<test> SEED=<seed> BUDGET=<budget>``
 and one list with ``make -C dv/mc list LIST=tests/<list>``.
 
+The 106 runs of the lists take about 8 minutes of CPU time after the three
+model builds.
+
 The ffmpeg content (testsrc2 and mandelbrot through the noise filter, 8 and
 10 bits) is generated at the build's largest picture size before the first
 run, and a test crops it at the top left.
@@ -116,6 +119,14 @@ of clocks and random reference pictures in slots 0 and 1.
        the build's largest bit depth, so windows are clamped on both sides at
        once and a chroma plane can be a single block, with 150 random
        commands each.
+   * - ``mc_far_max`` (fractions)
+     - 64x64 bi and 8x4 uni commands at the four corners of the build's
+       largest picture, at its largest bit depth, with vectors far outside
+       each edge, so block coordinates reach their highest values.
+   * - ``mc_full_edges`` (fractions)
+     - 1,000 commands on the edges and in the corners of the build's
+       largest picture of mandelbrot content, at its largest bit depth, with
+       vectors within 32 samples or over the full 16-bit range.
    * - ``mc_far_mv`` (fractions)
      - PUs at the four corners and the centre of a 320x192 picture, with
        vectors from -32768 to 32767 that put the window far outside, just
@@ -142,9 +153,19 @@ of clocks and random reference pictures in slots 0 and 1.
        checked beat by beat as the model gives them.
    * - ``mc_errors_traffic`` (errors)
      - 40 error blocks scattered over both slots under 600 random commands.
+   * - ``mc_edge_errors`` (errors)
+     - Pictures from 8x8 to 128x64 with error blocks in their corners and on
+       their last block row, and 250 commands each placed on an edge or in a
+       corner, with vectors up to a picture width away or over the full
+       16-bit range, so flagged blocks are read through clamped windows.
    * - ``mc_widths`` (order)
      - Widths 12, 24, 48 and 64 at every height, uni and bi, with output
        ready 50% of clocks.
+   * - ``mc_order_depth`` (order)
+     - 8x4 and 4x8 commands behind an output held for 3,000 clocks, four
+       times, until OrderDepth commands are unfinished and the engine must
+       hold ``cmd_ready_o`` low. The test fails if OrderDepth is never
+       reached.
    * - ``mc_weights`` (weights)
      - Explicit weighting with weights -128, -1, 0, 1, 64, 127 and 255,
        offsets -2048 to 2047 and denominators 0 and 7, on uni and bi
@@ -173,32 +194,37 @@ of clocks and random reference pictures in slots 0 and 1.
        latency, stalls and output ready redrawn every 300 commands.
        ``mc_random10`` is the same at 10 bits over ffmpeg content on the
        large build.
+   * - ``mc_long_latency`` (traffic)
+     - 500 random commands at the build's largest picture and bit depth
+       with answers 100 to 700 clocks late, ports ready 80% of clocks, four
+       port holds of 1,000 to 4,000 clocks and output ready 60% of clocks,
+       so every port runs at its limit of 32 reads in flight.
    * - ``mc_soak`` (traffic)
      - Six phases of 400 commands, each with a new picture size (from the
        build's largest down to 64x56), bit depth (8 and 10 in turn on the
        large build), pictures, port timing, error blocks and output ready,
        with port holds of 500 to 3,000 clocks and 5% illegal commands.
-   * - ``mc_regs`` (registers)
+   * - ``mc_regs`` (regs)
      - Reset value of every register, refused writes to read-only registers,
        unlisted addresses (refused, read as zero), partial strobes, values
        out of range, the range ends of PIC_WIDTH and PIC_HEIGHT, and no
        command taken while CTRL.ENABLE is clear.
-   * - ``mc_regs_busy`` (registers)
+   * - ``mc_regs_busy`` (regs)
      - Geometry and bit-depth writes refused while a held port keeps a
        command unfinished, then taken when idle and used by the next
        command, then writes under a stream of commands.
-   * - ``mc_counters`` (registers)
+   * - ``mc_counters`` (regs)
      - Every counter but CNT_FETCH_WAIT equal to the testbench's count after
        traffic and after a clear, CNT_OUT_HELD and CNT_COMMANDS read at
        random clocks against the events up to two clocks before the read and
        after the clear, and CNT_FETCH_WAIT rising by at least 1,500 over a
        2,000-clock hold.
-   * - ``mc_irq`` (registers)
+   * - ``mc_irq`` (regs)
      - CMD_ERR and READ_ERR, their enables, ``irq_o`` one clock after
        IRQ_ENABLE and IRQ_STATUS change, write-one-to-clear, and FAIL_ID:
        first failure kept, bit 8 clear changes nothing, bit 8 set clears
        VALID only, and the next failure recorded.
-   * - ``mc_enable_toggle`` (registers)
+   * - ``mc_enable_toggle`` (regs)
      - CTRL.ENABLE cleared for 200 to 1,000 clocks eight times under random
        traffic. Commands already taken finish and none is taken meanwhile.
    * - ``mc_reset`` (reset)
@@ -210,6 +236,221 @@ of clocks and random reference pictures in slots 0 and 1.
      - Lone 8x8 commands, uni and bi, on ideal ports.
    * - ``mc_rate_cu8`` to ``mc_rate_cu64`` (rate)
      - Target 1 on the small and large builds, see below.
+
+Seeds
+-----
+
+Each run has its own fixed seed, given in its list and repeated here. The
+lists are the groups in brackets in the table above (``dv/mc/tests/mc_<group>.list``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - List
+     - small
+     - large
+     - dual
+   * - ``mc_smoke``
+     - mc_smoke
+     - 2101
+     - 2202
+     - 2303
+   * - ``mc_shapes_uni``
+     - mc_shapes
+     - 2104
+     - 2206
+     - 2308
+   * - ``mc_shapes_bi``
+     - mc_shapes
+     - 2105
+     - 2207
+     - 2309
+   * - ``mc_fractions``
+     - mc_fractions
+     - 2110
+     - 2213
+     - 2316
+   * - ``mc_frac_kinds``
+     - mc_fractions
+     - 2111
+     - 2214
+     - 2317
+   * - ``mc_far_mv``
+     - mc_fractions
+     - 2112
+     - 2215
+     - 2318
+   * - ``mc_tiny``
+     - mc_fractions
+     - 2190
+     - 2290
+     - 2390
+   * - ``mc_far_max``
+     - mc_fractions
+     - 2195
+     - 2295
+     - 2395
+   * - ``mc_full_edges``
+     - mc_fractions
+     - 2198
+     - 2298
+     - 2398
+   * - ``mc_extreme``
+     - mc_extremes
+     - 2119
+     - 2221
+     - 2326
+   * - ``mc_content``
+     - mc_extremes
+     - 2120
+     - 2224
+     - 2327
+   * - ``mc_extreme10``
+     - mc_extremes
+     - not run
+     - 2222
+     - not run
+   * - ``mc_depth10``
+     - mc_extremes
+     - not run
+     - 2223
+     - not run
+   * - ``mc_content10``
+     - mc_extremes
+     - not run
+     - 2225
+     - not run
+   * - ``mc_errors``
+     - mc_errors
+     - 2128
+     - 2230
+     - 2332
+   * - ``mc_errors_traffic``
+     - mc_errors
+     - 2129
+     - 2231
+     - 2333
+   * - ``mc_edge_errors``
+     - mc_errors
+     - 2199
+     - 2299
+     - 2399
+   * - ``mc_widths``
+     - mc_order
+     - 2134
+     - 2235
+     - 2336
+   * - ``mc_order_depth``
+     - mc_order
+     - 2196
+     - 2296
+     - 2396
+   * - ``mc_weights``
+     - mc_weights
+     - 2137
+     - 2238
+     - 2340
+   * - ``mc_weights10``
+     - mc_weights
+     - not run
+     - 2239
+     - not run
+   * - ``mc_illegal``
+     - mc_illegal
+     - 2141
+     - 2242
+     - 2343
+   * - ``mc_backpressure``
+     - mc_traffic
+     - 2144
+     - 2248
+     - 2352
+   * - ``mc_port_hold``
+     - mc_traffic
+     - 2145
+     - 2249
+     - 2353
+   * - ``mc_port_hold_traffic``
+     - mc_traffic
+     - 2146
+     - 2250
+     - 2354
+   * - ``mc_random``
+     - mc_traffic
+     - 2147
+     - 2251
+     - 2355
+   * - ``mc_soak``
+     - mc_traffic
+     - 2193
+     - 2293
+     - 2393
+   * - ``mc_long_latency``
+     - mc_traffic
+     - 2197
+     - 2297
+     - 2397
+   * - ``mc_random10``
+     - mc_traffic
+     - not run
+     - 2291
+     - not run
+   * - ``mc_regs``
+     - mc_regs
+     - 2156
+     - 2260
+     - 2364
+   * - ``mc_regs_busy``
+     - mc_regs
+     - 2157
+     - 2261
+     - 2365
+   * - ``mc_counters``
+     - mc_regs
+     - 2158
+     - 2262
+     - 2366
+   * - ``mc_irq``
+     - mc_regs
+     - 2159
+     - 2263
+     - 2367
+   * - ``mc_enable_toggle``
+     - mc_regs
+     - 2194
+     - 2294
+     - 2394
+   * - ``mc_reset``
+     - mc_reset
+     - 2168
+     - 2269
+     - 2370
+   * - ``mc_latency``
+     - mc_rate
+     - 2171
+     - 2276
+     - 2381
+   * - ``mc_rate_cu8``
+     - mc_rate
+     - 2172
+     - 2277
+     - not run
+   * - ``mc_rate_cu16``
+     - mc_rate
+     - 2173
+     - 2278
+     - not run
+   * - ``mc_rate_cu32``
+     - mc_rate
+     - 2174
+     - 2279
+     - not run
+   * - ``mc_rate_cu64``
+     - mc_rate
+     - 2175
+     - 2280
+     - not run
 
 Design review findings
 ----------------------

@@ -195,8 +195,8 @@ class pdl_int_engine;
     if (value != 32'(error_answers))
       pdl_log::error($sformatf("engine %0d: CNT_READ_ERRORS %0d, its ports answered %0d errors",
                                index, value, error_answers));
-    apb.read(McRegIrqStatus, value);
-    if (value[McIrqCmdErr] != scoreboard.cmd_err || value[McIrqReadErr] != scoreboard.read_err)
+    apb.read(McRegIrqStatus, value);  // CMD_ERR in bit 0, READ_ERR in bit 1
+    if (value[0] != scoreboard.cmd_err || value[1] != scoreboard.read_err)
       pdl_log::error($sformatf("engine %0d: IRQ_STATUS 0x%0h, expected command error %0b read error %0b",
                                index, value, scoreboard.cmd_err, scoreboard.read_err));
     apb.read(McRegFailId, value);

@@ -143,17 +143,23 @@ Not built yet
 -------------
 
 * ``make pnr`` lays out three units of the small build on their own. pdl_cmp
-  and pdl_pwr pass. pdl_loc_lane fails, because the flow stops in clock tree
-  synthesis when hold repair reaches its buffer limit (1,300 endpoints fed
-  straight from input ports miss hold by up to 139.2 ps against the 50 ps
-  minimum input delay, which is measured from an ideal clock edge). No flow
-  setting has been changed for it yet, so ``make pnr`` fails at that step.
+  and pdl_pwr pass. pdl_loc_lane stopped in clock tree synthesis when hold
+  repair reached its buffer limit, because the minimum input delay was
+  measured from an ideal clock edge. With the unit constraints, which time
+  the inputs from the unit's own clock tree, no hold violation is left there,
+  but the lane's routed figures are not in yet, so ``make pnr`` has not been
+  seen to pass.
+* The lookup bank at the large build's sizes (``syn/pnr.sh rc_bank``, first
+  run, on the RTL before DR29) misses setup on 17 grant outputs in clock tree
+  synthesis, by 248.5 ps after 360 passes of repair. These paths run from
+  input to output, and the unit constraints give them more delay at both ends
+  than they see in the block. Its routed figures are not in, and no second run
+  has been made.
 * Neither build can go through the layout flow whole, nor can the reduced
   build ``pdl_rfc_layout``. At the smallest configuration its units accept,
   it synthesizes to 225,011 cells (``syn/synth.sh layout``) against the
   40,000 aimed for, after a first configuration of 364,503 cells, so it has
-  not been laid out. One full-size lookup bank (pdl_rc_bank, 62,393 cells,
-  about 18 GB and several hours) has not been laid out, nor have pdl_bsch,
+  not been laid out, nor have pdl_bsch (``syn/config_bsch.mk``, not run),
   pdl_rc, pdl_pack, pdl_dcmp, pdl_loc_awc and pdl_regs.
 * Neither full build has been placed, so the synthesis margins have no wire
   delay. The cache data address has the least, +175.9 ps in the large build

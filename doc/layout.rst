@@ -6,8 +6,9 @@ small build synthesizes to 593,102 cells (``make synth-small``), and the flow ne
 60,000 cells on ASAP7. We therefore lay out the frame store unit by unit, and
 we run the gate-level checks on a reduced build of the whole block,
 ``pdl_rfc_layout``. Three units of the small build are run through the flow
-on their own. ``pdl_cmp`` and ``pdl_pwr`` pass, and ``pdl_loc_lane`` stops in
-clock tree synthesis (see Results).
+on their own. ``pdl_cmp`` and ``pdl_pwr`` pass. ``pdl_loc_lane`` stopped in
+clock tree synthesis with the block's constraints and is run with constraints
+of its own (see Results).
 
 ``make pnr`` runs three steps:
 
@@ -36,11 +37,29 @@ build: ``CfgSmall``, and for the lane the two lanes and four table reads in
 flight that ``pdl_loc`` gives it. None of them contains RAM, so their configs
 list no macros.
 
+The lookup bank of the cache, the unit with the least timing margin, is run
+at the large build's sizes with ``syn/pnr.sh rc_bank``, outside ``make pnr``.
+Its top, ``pdl_rc_bank_large``, sets ``CfgLarge`` on ``pdl_rc_bank``, which
+holds 35 ``fakeram7_256x32`` data macros in 7 rows of 5 and 16
+``fakeregfile_128x64`` tag macros.
+
 A unit is laid out as its own top, with its ports constrained by
 ``syn/constraint.sdc`` like the ports of the block (600 ps maximum input and
 output delay, 50 ps and 0 ps minimum). That budget is tighter than what the
 unit sees inside the block for some ports and looser for others, so the
 figures are those of the unit, not of the unit in place.
+
+Inside the block every input of a unit is launched by a flop of a
+neighbouring unit on the same clock tree. Timed from the ideal clock edge, an
+input reaches its flops before their own clock, which arrives one insertion
+delay late after clock tree synthesis, and hold repair puts a chain of
+buffers on every bit of the wide input buses. ``pdl_loc_lane`` and the lookup
+bank are therefore run with ``syn/constraint_unit.sdc``. It sources the
+block's constraints and gives the input delays from the clock pin of one of
+the unit's own flops (``-reference_pin``, the first flop by name), so an input
+arrives one insertion delay plus 50 ps (minimum) or 600 ps (maximum) after
+the edge, as it does in the block. ``pdl_cmp`` and ``pdl_pwr`` were run with
+``syn/constraint.sdc`` and pass with it.
 
 The flow settings are those of synthesis, with hierarchical synthesis, and in
 addition:
@@ -65,9 +84,9 @@ report.
 
 The other units of the small build have not been laid out:
 
-- One full-size lookup bank of the cache (``pdl_rc_bank``, with its 30 data
-  and 12 tag macros) synthesizes to 62,393 cells in the same flow. At that
-  size a layout run takes several hours and about 18 GB.
+- One full-size lookup bank of the small build (``pdl_rc_bank``, with its 30
+  data and 12 tag macros) synthesizes to 62,393 cells in the same flow. The
+  lookup bank is run at the large build's sizes instead (see Lookup bank).
 - The bank scheduler, the cache ingress and arbiter, and the counters of the
   register block are left out until their current timing changes are in,
   because a layout of the older RTL would not stand.
@@ -151,7 +170,7 @@ the count of its final report.
      -
      - pass
      - pass
-     - fail, stopped in clock tree synthesis
+     - fail, stopped in clock tree synthesis (run with ``syn/constraint.sdc``)
 
 ``pdl_cmp`` passes. Its worst setup path runs from ``out_ready_i`` into the
 output skid register (``skid_beat_q``), inside the 600 ps input budget. Its
@@ -169,18 +188,44 @@ in detailed routing, which left 2,200, 395, 245 and 4 violations after its
 first four passes and none after the fifth. Its peak memory was 5.2 GB, in
 detailed routing.
 
-``pdl_loc_lane`` fails. The flow stops in clock tree synthesis, where hold
-repair reaches the flow's buffer limit (``RSZ-0060``, 20 % of the cells) after
-3,743 hold buffers. Before repair, 1,300 endpoints violate hold, by up to
-139.2 ps (the worst of both corners, with estimated wires). They are flops
-loaded straight from the lane's input ports: the probe data (``now_data_i``)
-into the probe stage, the table read responses into the queue entries and the
-misses into the map's input FIFO. The 50 ps minimum input delay is taken from
+The first run of ``pdl_loc_lane``, with ``syn/constraint.sdc``, stopped in
+clock tree synthesis, where hold repair reached the flow's buffer limit
+(``RSZ-0060``, 20 % of the cells) after 3,743 hold buffers. Before repair,
+1,300 endpoints violated hold, by up to 139.2 ps. They are flops loaded
+straight from the lane's input ports: the probe data (``now_data_i``) into
+the probe stage, the table read responses into the queue entries and the
+misses into the map's input FIFO. The 50 ps minimum input delay was taken from
 the ideal clock edge, while these flops see the insertion delay of the clock
-tree, so each bit of the wide input buses needs its own chain of hold buffers.
-Inside the block the same inputs are launched by flops on the same clock tree.
-No flow setting has been changed for this yet, so the lane has no routed
-figures.
+tree. With ``syn/constraint_unit.sdc`` (see Units) hold repair in clock tree
+synthesis finds no violation and inserts no buffer, and no setup violation is
+found there either. The lane's column above is filled in from that run once
+it has finished routing.
+
+Lookup bank
+-----------
+
+The first run of ``syn/pnr.sh rc_bank`` (``NUM_CORES=4``) is on the RTL from
+before the data access change of DR29, so its data macros are still
+addressed through the ``l3_hit_q`` multiplexer. It synthesized to 87,966
+cells, 51 of them macros, and 28,234 um2. It ran on a machine shared with
+other builds at a load of about 20 on 8 cores, where synthesis took 14
+minutes, the floorplan 14 minutes and global placement 36 minutes.
+
+After detailed placement, with ideal clocks, the worst setup slack is -68.7
+ps, on a path from ``wait_i`` through the delivery scan, the credit check and
+the lookup arbiter to ``rep_grant_o``. In clock tree synthesis 17 grant
+outputs (``new_grant_o``, ``rep_grant_o``) miss setup by up to 729.1 ps before
+repair and still by 248.5 ps after 360 passes of setup repair. These are paths
+from input to output, and the unit constraints give them 600 ps at each end
+and, on the input side, the insertion delay of the clock tree. In the block,
+``wait_i`` is decoded from the reorder entry state registers of the ingress,
+and the grants return to the ingress and on to the read port's ready (+401.5
+ps before placement in the large build, ``make synth-large``), so neither end
+sees 600 ps. The unit constraints also give the output delays from the ideal
+edge, which costs an in-to-out path one insertion delay. A second run needs
+port delays taken from the block for these ports and should be made on the RTL
+with the DR29 change, once the machine has the memory for it. Until it passes,
+the lookup bank is not part of ``make pnr``.
 
 Reduced build
 -------------
@@ -324,8 +369,8 @@ the bank scheduler (16 x 128) and the address-word cache (two banks of
      - Macro
      - Macros in all
    * - Cache data (one lookup bank)
-     - 640 x 160
-     - ``fakeram7_128x64``, 5 rows of 3
+     - 640 x 160, in three rows of 256 words
+     - ``fakeram7_256x32``, 3 rows of 5
      - 15
    * - Cache tags (one per way)
      - 160 x 26
@@ -344,7 +389,10 @@ a packer queue of 8) gave 364,503 cells on older RTL. Most of what remains
 is per bank queue, per port or in one lookup bank, lane or datapath that
 cannot be made narrower with the configuration fields, so no setting of them
 brings the block near 40,000 cells and the reduced build has not been laid
-out. The units, with their largest parts, are:
+out. These figures come from a run made before the cache data was split into
+rows of 256 words, which maps it to ``fakeram7_256x32`` as in the table above.
+``syn/synth.sh layout`` has not been run since. The units, with their largest
+parts, are:
 
 .. list-table::
    :header-rows: 1

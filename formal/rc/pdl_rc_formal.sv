@@ -332,7 +332,7 @@ module pdl_rc_formal
       for (int w = 0; w < Ways; w++) begin
         order_bank_lines = order_bank_lines && !(u_rc.g_bank[0].u_bank.valid_q[s][w] && u_rc.g_bank[0].u_bank.pending_q[s][w])
             && (!u_rc.g_bank[0].u_bank.valid_q[s][w]
-                || (TagW'(u_rc.g_bank[0].u_bank.u_data.g_array.mem_q[s*Ways+w])
+                || (TagW'(u_rc.g_bank[0].u_bank.g_data[0].u_data.g_array.mem_q[s*Ways+w])
                     == TagW'(tag_x[w][s])));
       end
     end
@@ -489,7 +489,7 @@ module pdl_rc_formal
         tokens[u_rc.g_bank[0].u_bank.l3_idx_q] += 1'b1;
         if (u_rc.g_bank[0].u_bank.l3_hit_q) begin
           credit += 1'b1;
-          order_key = order_key && (TagW'(u_rc.g_bank[0].u_bank.u_data.g_array.mem_q[u_rc.g_bank[0].u_bank.l3_addr_q])
+          order_key = order_key && (TagW'(u_rc.g_bank[0].u_bank.g_data[0].u_data.g_array.mem_q[u_rc.g_bank[0].u_bank.l3_addr_q])
               == TagW'(u_rc.g_port[p].u_ingress.key_q[u_rc.g_bank[0].u_bank.l3_idx_q].x));
         end
       end

@@ -52,6 +52,8 @@ We check each run at three places:
   striping, and its counters, interrupt status and FAIL_ID agree with the
   scoreboard and the port monitor. The frame store's layout, counters and
   interrupt flags are checked as in its own tests.
+* On every read port, requests and answers are held until taken, and nothing
+  moves in reset or in the first clock after it.
 
 The pictures are ffmpeg's mandelbrot and testsrc2, both through the noise
 filter, made at test time at the frame store's largest size and cropped. The

@@ -151,6 +151,22 @@ row_one() {
       return 0 ;;
   esac
 
+  # A row proved equivalent runs its eqy proof instead of the test
+  if [ -f "mutants/eqy/$id.eqy" ]; then
+    mkdir -p "$copy/eqy"
+    ln -s "$root/rtl" "$copy/eqy/gold"
+    ln -s "$copy/rtl" "$copy/eqy/gate"
+    cp "mutants/eqy/$id.eqy" "$copy/eqy/"
+    # eqy leaves its verdict as a file named PASS in its work folder
+    if (cd "$copy/eqy" && timeout "$run_limit" eqy -f "$id.eqy") >"$copy/eqy.log" 2>&1 &&
+      [ -f "$copy/eqy/$id/PASS" ]; then
+      echo "$id EQUIVALENT (eqy, mutants/eqy/$id.eqy)"
+    else
+      echo "$id UNPROVED (eqy did not pass, see $copy/eqy.log)"
+    fi
+    return 0
+  fi
+
   if ! bench_build "$copy" "$bench" "$build" >"$copy/build.log" 2>&1; then
     echo "$id NOBUILD (see $copy/build.log)"
     return 0
@@ -217,8 +233,10 @@ copy_tree "$work/base"
 
 # A makefile of the jobs: the base builds, then the rows, the top-level and engine rows first
 # because they take longest, and the base tests last. Each row and base test waits for the
-# base build of its bench. A row whose line is gone from the tree needs no base test.
-while IFS=$'\t' read -r _ _ _ file old _ test _; do
+# base build of its bench. A row whose line is gone from the tree, or that is proved by eqy,
+# needs no base test.
+while IFS=$'\t' read -r id _ _ file old _ test _; do
+  [ -f "mutants/eqy/$id.eqy" ] && continue
   grep -qF -- "$old" "$file" && echo "$test"
 done <"$selected" | sort -u | tr ' ' '\t' | sed 's/\t/ /5g' >"$tests"
 jobs_file=$work/jobs.mk
@@ -285,7 +303,7 @@ while read -r first second rest; do
     continue
   fi
   case $second in
-    KILLED | GONE | NOBUILD) ;;
+    KILLED | GONE | NOBUILD | EQUIVALENT) ;;
     SURVIVED) grep -qx "$first" <<<"$waived" || bad=1 ;;
     *) bad=1 ;;
   esac

@@ -81,7 +81,7 @@ status is ``known`` runs but does not fail ``make test-mc``. One line is run
 with ``make -C dv/mc run BUILD=<build> TEST=<test> SEED=<seed> BUDGET=<budget>``
 and one list with ``make -C dv/mc list LIST=tests/<list>``.
 
-The 106 runs of the lists take about 8 minutes of CPU time after the three
+The 109 runs of the lists take about 8 minutes of CPU time after the three
 model builds.
 
 The ffmpeg content (testsrc2 and mandelbrot through the noise filter, 8 and
@@ -209,6 +209,11 @@ of clocks and random reference pictures in slots 0 and 1.
        unlisted addresses (refused, read as zero), partial strobes, values
        out of range, the range ends of PIC_WIDTH and PIC_HEIGHT, and no
        command taken while CTRL.ENABLE is clear.
+   * - ``mc_regs_header`` (regs)
+     - The register header (``sw/pdl_mc_regs.h``, read through DPI-C):
+       offsets against the register map, the build's CONFIG value, largest
+       picture and bit depth, reset values and FAIL_ID fields, then the
+       engine's reset values read at the header's offsets.
    * - ``mc_regs_busy`` (regs)
      - Geometry and bit-depth writes refused while a held port keeps a
        command unfinished, then taken when idle and used by the next
@@ -416,6 +421,11 @@ lists are the groups in brackets in the table above (``dv/mc/tests/mc_<group>.li
      - 2159
      - 2263
      - 2367
+   * - ``mc_regs_header``
+     - mc_regs
+     - 2189
+     - 2289
+     - 2389
    * - ``mc_enable_toggle``
      - mc_regs
      - 2194

@@ -30,8 +30,11 @@ TB_FILES := \
 	dv/mc/tests/pdl_mc_tests_pkg.sv \
 	dv/mc/tb/pdl_mc_tb.sv
 
-TB_DEPS  := $(wildcard $(ROOT)/dv/mc/env/*.sv $(ROOT)/dv/mc/env/*.svh $(ROOT)/dv/mc/tests/*.sv \
-	$(ROOT)/dv/mc/tests/*.svh $(ROOT)/dv/mc/tb/*.sv)
+# The register header is checked against the engine through DPI-C
+TB_C     := dv/mc/env/pdl_mc_regs_hdr.c
+
+TB_DEPS  := $(wildcard $(ROOT)/dv/mc/env/*.sv $(ROOT)/dv/mc/env/*.svh $(ROOT)/dv/mc/env/*.c \
+	$(ROOT)/dv/mc/tests/*.sv $(ROOT)/dv/mc/tests/*.svh $(ROOT)/dv/mc/tb/*.sv $(ROOT)/sw/pdl_mc_regs.h)
 RTL_DEPS := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/pdl_mc_*.f)
 
 VFLAGS := --main --exe --timing --top-module pdl_mc_tb --timescale 1ns/1ps \
@@ -50,7 +53,8 @@ build: $(foreach build,$(MC_BUILDS),$(MC_BUILD)/$(build)/Vpdl_tb)
 $(MC_BUILD)/%/Vpdl_tb: $(TB_DEPS) $(RTL_DEPS)
 	mkdir -p $(MC_BUILD)/$*
 	{ cd $(ROOT) && $(VERILATOR) $(VFLAGS) -Irtl -Idv/mc/env -Idv/mc/tests -Idv/mc/tb $(define_$*) \
-		-Mdir $(MC_BUILD)/$*/obj -o ../Vpdl_tb -f rtl/pdl_mc_$*.f $(TB_FILES) && \
+		-CFLAGS -I$(ROOT)/sw -Mdir $(MC_BUILD)/$*/obj -o ../Vpdl_tb -f rtl/pdl_mc_$*.f $(TB_FILES) \
+		$(TB_C) && \
 		$(call MODEL_MAKE,$(MC_BUILD)/$*/obj); } > $(MC_BUILD)/$*/build.log 2>&1 || \
 		{ tail -40 $(MC_BUILD)/$*/build.log; exit 1; }
 

@@ -11,6 +11,7 @@ class pdl_mc_reg_tests extends pdl_mc_test_base;
       "mc_counters": counters();
       "mc_irq": interrupts();
       "mc_enable_toggle": enable_toggle();
+      "mc_regs_header": header();
       default: found = 0;
     endcase
   endtask
@@ -18,6 +19,65 @@ class pdl_mc_reg_tests extends pdl_mc_test_base;
   function logic [31:0] config_value();
     return {20'h0, 4'(Cfg.SampleW - 8), 4'h0, 4'(Cfg.NumPorts)};
   endfunction
+
+  // REGISTER HEADER
+  function int unsigned header_value(string name);
+    int unsigned value = 0;
+    if (pdl_mc_hdr_lookup(name, value) == 0)
+      pdl_mc_log::error($sformatf("register header has no %s", name));
+    return value;
+  endfunction
+
+  function void header_check(string name, int unsigned expected);
+    int unsigned value = header_value(name);
+    if (value != expected)
+      pdl_mc_log::error($sformatf("register header %s is 0x%0h, expected 0x%0h", name, value,
+                                  expected));
+  endfunction
+
+  // The header against the register map and the values of the build, and the engine's reset
+  // values read at the header's offsets
+  task header();
+    string build = BuildName.toupper();
+    string names[16] = '{"ID", "CONFIG", "CTRL", "STATUS", "BIT_DEPTH", "PIC_WIDTH",
+                         "PIC_HEIGHT", "IRQ_STATUS", "IRQ_ENABLE", "FAIL_ID", "CNT_COMMANDS",
+                         "CNT_BLOCKS", "CNT_READ_ERRORS", "CNT_OUT_HELD", "CNT_FETCH_WAIT",
+                         "CNT_CLEAR"};
+    logic [ApbAddrW-1:0] offsets[16] = '{McRegId, McRegConfig, McRegCtrl, McRegStatus,
+        McRegBitDepth, McRegPicWidth, McRegPicHeight, McRegIrqStatus, McRegIrqEnable, McRegFailId,
+        McRegCntCommands, McRegCntBlocks, McRegCntReadErrors, McRegCntOutHeld, McRegCntFetchWait,
+        McRegCntClear};
+    foreach (names[i]) header_check({"PDL_MC_REG_", names[i]}, offsets[i]);
+    header_check("PDL_MC_ID_VALUE", McIdValue);
+    header_check({"PDL_MC_", build, "_CONFIG"}, config_value());
+    header_check({"PDL_MC_", build, "_MAX_WIDTH"}, Cfg.MaxWidth);
+    header_check({"PDL_MC_", build, "_MAX_HEIGHT"}, Cfg.MaxHeight);
+    header_check({"PDL_MC_", build, "_MAX_BIT_DEPTH"}, Cfg.SampleW);
+    header_check("PDL_MC_CTRL_RESET", 0);
+    header_check("PDL_MC_STATUS_RESET", 1);
+    header_check("PDL_MC_BIT_DEPTH_RESET", 8);
+    header_check("PDL_MC_IRQ_CMD_ERR", 0);
+    header_check("PDL_MC_IRQ_READ_ERR", 1);
+    header_check("PDL_MC_FAIL_ID_ID_MASK", 32'h0000_00FF);
+    header_check("PDL_MC_FAIL_ID_VALID_MASK", 32'h0000_0100);
+    header_check("PDL_MC_FAIL_ID_STATUS_SHIFT", 9);
+    header_check("PDL_MC_FAIL_ID_STATUS_MASK", 32'h0000_0600);
+    header_check("PDL_MC_CMD_READ_ERR", McReadErr);
+    header_check("PDL_MC_CMD_ILLEGAL", McIllegal);
+
+    env.apb.check(ApbAddrW'(header_value("PDL_MC_REG_ID")), header_value("PDL_MC_ID_VALUE"),
+                  "ID at the header's offset");
+    env.apb.check(ApbAddrW'(header_value("PDL_MC_REG_CONFIG")),
+                  header_value({"PDL_MC_", build, "_CONFIG"}), "CONFIG at the header's offset");
+    env.apb.check(ApbAddrW'(header_value("PDL_MC_REG_STATUS")),
+                  header_value("PDL_MC_STATUS_RESET"), "STATUS at the header's offset");
+    env.apb.check(ApbAddrW'(header_value("PDL_MC_REG_BIT_DEPTH")),
+                  header_value("PDL_MC_BIT_DEPTH_RESET"), "BIT_DEPTH at the header's offset");
+    env.apb.check(ApbAddrW'(header_value("PDL_MC_REG_PIC_WIDTH")),
+                  header_value({"PDL_MC_", build, "_MAX_WIDTH"}), "PIC_WIDTH at the header's offset");
+    env.apb.check(ApbAddrW'(header_value("PDL_MC_REG_PIC_HEIGHT")),
+                  header_value({"PDL_MC_", build, "_MAX_HEIGHT"}), "PIC_HEIGHT at the header's offset");
+  endtask
 
   // Reset values and access rules
   task registers();

@@ -5,6 +5,11 @@ package pdl_mc_tests_pkg;
   import pdl_mc_ref_pkg::*;
   import pdl_mc_env_pkg::*;
 
+  import "DPI-C" function int pdl_mc_hdr_lookup(
+    input string name,
+    output int unsigned value
+  );
+
   `include "pdl_mc_test_base.svh"
   `include "pdl_mc_basic_tests.svh"
   `include "pdl_mc_stress_tests.svh"

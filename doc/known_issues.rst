@@ -39,11 +39,19 @@ None of the listed tests fails.
 Mutants
 -------
 
-All eight units are listed in ``mutants/ci_units``, and ``make mutants`` runs
-the 30 rows of the table. In the last run 26 rows were killed, M05 and M12
-survived and are waived as equivalent, each with its argument in
-``mutants/waived``, and M01 and M03 are gone.
+``make mutants`` runs the rows of every unit in ``mutants/ci_units``: the
+eight units of the frame store (M01 to M30) and the seven units of the
+motion-compensation engine (M31 to M44). In the last run of the frame store's
+rows 26 were killed, M05 and M12 survived and are waived as equivalent, each
+with its argument in ``mutants/waived``, and M01 and M03 are gone. Of the
+engine's rows 12 were killed by the engine's tests, and M36 (pdl_mc_band) and
+M39 (pdl_mc_wp) survived and are proved equivalent by eqy (``mutants/run.sh
+mc_band`` and ``mutants/run.sh mc_wp``).
 
+* The table has four waived rows (M05, M12, M36 and M39), and the mutant rule
+  allows two. M36 changes a reset value that no later state can show, and M39
+  saturates a value equal to the limit to that same value, so no test can
+  catch either.
 * M01 and M03 (pdl_cmp) name lines of the compressor's busy report to the
   packer, which was removed because the compressor discards a beat of a
   released slot in the next clock and the release never waited on the report.

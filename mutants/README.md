@@ -12,8 +12,8 @@ and later draws only add rows.
 
 Every draw is `mutants/draw.sh UNIT CONTROL DATA SEED`. The seeds of the frame
 store's rows (M01 to M30) were not written down when they were drawn. The
-engine's rows were drawn on one control and one data line per unit, from the
-`mc` tree as merged before the draw.
+motion-compensation engine's rows were drawn on one control and one data line
+per unit.
 
 | Rows | Unit | Seed |
 |---|---|---|
@@ -32,7 +32,7 @@ share of `mc_fetch` also holds `pdl_mc_fetch_port.sv`.
 
 | Column | Content |
 |---|---|
-| id | row name, M01 to M30 |
+| id | row name, M01 to M44 |
 | unit | unit whose share the row belongs to |
 | kind | control or data, as drawn |
 | file | RTL file that holds the line |
@@ -41,7 +41,10 @@ share of `mc_fetch` also holds `pdl_mc_fetch_port.sv`.
 | test | `bench build test seed args`, the test that must catch the fault |
 | occurrence | `n/m`: the fault goes on the n-th of the m lines of the file that hold the old text |
 
-The bench is `top` (args is the clock budget), `pack`, `loc`, `regs` or `rc`.
+The bench is `top` (args is the clock budget), `pack`, `loc`, `regs`, `rc` or
+`mc`. The `mc` bench is the engine's own testbench in `dv/mc`, built through its
+makefile for the named build, and args is the clock budget of the test, as in
+the engine's test lists.
 
 The table keeps a line without its indent, and the text can also be part of
 another line. `draw.sh` checked that the drawn line, indent included, was
@@ -71,7 +74,11 @@ at a time, or as many as the job server of the calling make allows. `mutants/run
 2. Each row is copied to `build/mutants/<id>`, the fault is put on its line,
    only the model its test uses is built (one build of one bench), and the test
    is run with its own seed. Top-level rows reuse the test content in
-   `build/vtop/content`, which is made if missing.
+   `build/vtop/content` and engine rows the content in `build/mc/content`,
+   each made if missing.
+3. A row with a configuration `eqy/<id>.eqy` is proved instead of simulated.
+   The proof compares the product RTL (`gold/`) with the mutated copy
+   (`gate/`).
 
 | Verdict | Meaning | Run fails |
 |---|---|---|
@@ -81,6 +88,8 @@ at a time, or as many as the job server of the calling make allows. `mutants/run
 | NOBUILD | the mutated copy does not build (the row then leaves the table) | no |
 | NOTAPPLIED | the count of lines holding the text changed, or nothing changed | yes |
 | NOVERDICT | crash, wall-clock time-out or no result line | yes |
+| EQUIVALENT | the row's eqy proof passed | no |
+| UNPROVED | the row's eqy proof failed, was undecided or did not run | yes |
 
 A build error or a wall-clock time-out is never a kill. The wall-clock limit of
 one test run is `MUTANT_TIMEOUT` seconds (3,600 by default).
@@ -96,7 +105,10 @@ GONE.
 
 ## Waivers and proofs
 
-`waived` lists at most two rows, each with the reason it cannot be caught.
+`waived` lists the rows that survive because no stimulus can show the fault,
+each with its reason. The mutant rule allows two waived rows, and the table
+holds four (M05, M12, M36 and M39), so the rule is not met. M36 and M39 are
+proved equivalent by eqy, and M05 and M12 rest on their written arguments.
 
 eqy was tried on the pattern of M05 and M12 and does not apply to them. It
 proves equivalence partition by partition between matched nets, and a matched
@@ -110,3 +122,45 @@ output is split into bits and the valid bit becomes a free input again. On
 `pdl_pack` itself the default matching made 14,917 partitions, and the run was
 stopped while they were being written. The two rows therefore keep their
 written arguments.
+
+M39 is proved with the default matching and the SAT strategy (`eqy/M39.eqy`).
+The mutant saturates a value equal to the limit, which the product passes
+unchanged, and both give the same sample.
+
+M36 changes only the reset value of `started_q` in `pdl_mc_band`, which a
+proof with every net matched cannot show equivalent, because `held_q` would be
+a free input of the partition that reads `started_q`. `eqy/M36.eqy` therefore
+leaves `started_q`, `can_fill` and `held_q` unmatched, so the partitions of
+`take`, `row_done` and `blocks_here` carry the fill state from reset. The SAT
+strategy leaves those three undecided and abc pdr proves them. The bits of
+each net are joined into one partition, which keeps the row buffers at one
+partition per row (93 partitions in all).
+
+Both proofs use the default configuration of the unit (`McCfgLarge`, which
+has both bit depths). The faulted lines do not depend on the configuration.
+
+## Results of the engine's rows
+
+`JOBS=3 mutants/run.sh mc_cmd mc_fetch mc_band mc_filt mc_wp mc_out mc_regs`
+passed every base test and killed 12 of the 14 rows with the test in their
+row. M36 and M39 survived their tests (`mc_reset` and `mc_extreme`), and
+their proofs passed in `mutants/run.sh mc_band` and `mutants/run.sh mc_wp`.
+After the engine's testbench began to compile the register header check,
+`mutants/run.sh mc_regs` killed M43 and M44 again.
+
+| Row | Unit | Verdict | Caught by |
+|---|---|---|---|
+| M31 | mc_cmd | KILLED | assertion `a_unfinished_count` |
+| M32 | mc_cmd | KILLED | scoreboard, luma beats of half width |
+| M33 | mc_fetch | KILLED | assertion `a_storage_room` |
+| M34 | mc_fetch | KILLED | assertion `a_rsp_ready` |
+| M35 | mc_band | KILLED | assertion `a_job_raster` |
+| M36 | mc_band | EQUIVALENT | eqy (SAT and abc pdr) |
+| M37 | mc_filt | KILLED | assertion `a_beat_order` |
+| M38 | mc_filt | KILLED | scoreboard |
+| M39 | mc_wp | EQUIVALENT | eqy (SAT) |
+| M40 | mc_wp | KILLED | scoreboard, 8-bit beats on the large build |
+| M41 | mc_out | KILLED | scoreboard, illegal command answered without error |
+| M42 | mc_out | KILLED | scoreboard |
+| M43 | mc_regs | KILLED | counter read back as zero |
+| M44 | mc_regs | KILLED | `STATUS.IDLE` read back inverted |

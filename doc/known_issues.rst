@@ -150,11 +150,11 @@ Not built yet
   but the lane's routed figures are not in yet, so ``make pnr`` has not been
   seen to pass.
 * The lookup bank at the large build's sizes (``syn/pnr.sh rc_bank``, first
-  run, on the RTL before DR29) misses setup on 17 grant outputs in clock tree
-  synthesis, by 248.5 ps after 360 passes of repair. These paths run from
-  input to output, and the unit constraints give them more delay at both ends
-  than they see in the block. Its routed figures are not in, and no second run
-  has been made.
+  run, on the RTL before DR29) misses setup on 16 grant outputs in clock tree
+  synthesis, by up to 248.3 ps after repair. These paths run from input to
+  output, and the unit constraints give them more delay at both ends than they
+  see in the block. Its routed figures are not in, and no second run has been
+  made.
 * Neither build can go through the layout flow whole, nor can the reduced
   build ``pdl_rfc_layout``. At the smallest configuration its units accept,
   it synthesizes to 225,011 cells (``syn/synth.sh layout``) against the

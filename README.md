@@ -94,7 +94,7 @@ the model's declarations.
 | Slow-corner setup slack at 333 MHz before placement, small build | at least 0 | +529.5 ps, 593,102 cells; read port ready +529.5 ps; synthesis 42 minutes on a shared machine | `make synth-small` |
 | The same, large build | at least 0 | +175.9 ps (cache data address), 1,175,373 cells; read port ready +401.5 ps; synthesis 82 minutes on a shared machine | `make synth-large` |
 | Layout at 333 MHz, both corners, units of the small build | routed, no DRC, no negative slack | pdl_cmp: setup +1,395 ps, hold +54.7 ps (slow), +1,713 ps and +40.6 ps (fast); pdl_pwr: +1,103 ps and +71.7 ps (slow), +1,909 ps and +33.5 ps (fast); both routed with 0 DRC. pdl_loc_lane stopped in clock tree synthesis with the block's constraints; with its own (`syn/constraint_unit.sdc`) it passes clock tree synthesis with no hold violation and its routed figures are not in (missed) | `make pnr` |
-| Layout at 333 MHz, one lookup bank of the large build | routed, no DRC, no negative slack | first run, on the RTL before the per-row data access: 87,966 cells after synthesis; 17 grant outputs miss setup by 248.5 ps in clock tree synthesis; not routed (missed) | `syn/pnr.sh rc_bank` |
+| Layout at 333 MHz, one lookup bank of the large build | routed, no DRC, no negative slack | first run, on the RTL before the per-row data access: 87,966 cells after synthesis; 16 grant outputs miss setup by up to 248.3 ps after repair in clock tree synthesis; not routed (missed) | `syn/pnr.sh rc_bank` |
 | Reduced build `pdl_rfc_layout` | about 40,000 cells, laid out | 225,011 cells, not laid out (missed) | `make pnr` (`syn/synth.sh layout`) |
 | Gate-level checks on the reduced build's netlist | reset from X with every control output known; one top-level test | reset from X passes (3,852 checks); six top-level tests pass | `make pnr` (`dv/gate/run.sh`) |
 | Proofs at small sizes | exactly-once, in-order responses and the gating rule | proved unbounded: read cache order and in-flight limit, scheduler exactly-once delivery and write bound, power gating rule; undecided and listed: read cache progress, scheduler read bound; 6 min 44 s alone (9.9 CPU-minutes), 14 minutes beside the tests in `.ci/run` | `make formal` |

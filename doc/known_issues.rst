@@ -36,11 +36,19 @@ None of the listed tests fails.
 Mutants
 -------
 
-All eight units are listed in ``mutants/ci_units``, and ``make mutants`` runs
-the 30 rows of the table. In the last run 26 rows were killed, M05 and M12
-survived and are waived as equivalent, each with its argument in
-``mutants/waived``, and M01 and M03 are gone.
+``make mutants`` runs the rows of every unit in ``mutants/ci_units``: the
+eight units of the frame store (M01 to M30) and the seven units of the
+motion-compensation engine (M31 to M44). In the last run of the frame store's
+rows 26 were killed, M05 and M12 survived and are waived as equivalent, each
+with its argument in ``mutants/waived``, and M01 and M03 are gone. Of the
+engine's rows 12 were killed by the engine's tests, and M36 (pdl_mc_band) and
+M39 (pdl_mc_wp) survived and are proved equivalent by eqy (``mutants/run.sh
+mc_band`` and ``mutants/run.sh mc_wp``).
 
+* The table has four waived rows (M05, M12, M36 and M39), and the mutant rule
+  allows two. M36 changes a reset value that no later state can show, and M39
+  saturates a value equal to the limit to that same value, so no test can
+  catch either.
 * M01 and M03 (pdl_cmp) name lines of the compressor's busy report to the
   packer, which was removed because the compressor discards a beat of a
   released slot in the next clock and the release never waited on the report.
@@ -154,11 +162,11 @@ Not built yet
   but the lane's routed figures are not in yet, so ``make pnr`` has not been
   seen to pass.
 * The lookup bank at the large build's sizes (``syn/pnr.sh rc_bank``, first
-  run, on the RTL before DR29) misses setup on 17 grant outputs in clock tree
-  synthesis, by 248.5 ps after 360 passes of repair. These paths run from
-  input to output, and the unit constraints give them more delay at both ends
-  than they see in the block. Its routed figures are not in, and no second run
-  has been made.
+  run, on the RTL before DR29) misses setup on 16 grant outputs in clock tree
+  synthesis, by up to 248.3 ps after repair. These paths run from input to
+  output, and the unit constraints give them more delay at both ends than they
+  see in the block. Its routed figures are not in, and no second run has been
+  made.
 * Neither build can go through the layout flow whole, nor can the reduced
   build ``pdl_rfc_layout``. At the smallest configuration its units accept,
   it synthesizes to 225,011 cells (``syn/synth.sh layout``) against the

@@ -27,6 +27,9 @@ Missed figures
    * - Unbounded progress proof for pdl_rc
      - progress checked in simulation only (``make -C formal rc-sim``, seed 7101: longest wait 33 of 40 clocks)
      - Order and the in-flight limit are proved unbounded by k-induction (``make formal``). The progress proof (abc pdr, ``make -C formal rc-open``) was stopped undecided at frame 12 after 6 minutes with the order helpers assumed, and an earlier run without them at frame 24 after 35 minutes.
+   * - Engine small enough to lay out whole (about 60,000 cells)
+     - 504,890 cells small, 548,223 large (``make synth-mc``)
+     - The two filters (multipliers with per-job taps, eight taps in each of eight lanes in both stages) and the two bands (block rows in flops, window selection and edge clamping per segment) hold 76% of the cells. One synthesis of each build has been run and no reduction has been tried yet.
 
 Failing tests
 -------------
@@ -154,6 +157,11 @@ Weaknesses
 Not built yet
 -------------
 
+* The engine has not been laid out, and its netlist has not been simulated.
+* The engine has no formal proof yet. Its ordering, credit and lockstep
+  properties run as concurrent assertions in every engine test.
+* ``make coverage`` measures the frame store's RTL only. No line or branch
+  coverage of the engine has been measured.
 * ``make pnr`` lays out three units of the small build on their own. pdl_cmp
   and pdl_pwr pass. pdl_loc_lane stopped in clock tree synthesis when hold
   repair reached its buffer limit, because the minimum input delay was

@@ -357,3 +357,122 @@ Limits
 - Nothing is placed, so the slack above has no wire delay and no clock skew.
 - The macro Liberty files have one timing view, used at both corners.
 - ``make pnr`` lays out single units only (see the layout notes).
+
+The engine
+----------
+
+``make synth-mc`` synthesizes the engine's two builds, ``pdl_mc_small`` and
+``pdl_mc_large``, with the same flow settings, constraints and RAM wrappers as
+the frame store (``syn/synth.sh mc_small`` and ``syn/synth.sh mc_large``). The
+answer queues of the read ports and the filter histories map to register
+files. The timing below has no wire parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``pdl_mc_small``
+     - ``pdl_mc_large``
+   * - Cells
+     - 504,890
+     - 548,223
+   * - Cell area
+     - 67,597 um2
+     - 74,785 um2
+   * - Setup WNS at the slow corner
+     - +1,280.1 ps
+     - +1,287.9 ps
+   * - Failing endpoints
+     - 0
+     - 0
+   * - Synthesis time
+     - 11 min
+     - 16 min
+
+Both were run on a machine shared with other runs, so the times are
+indicative.
+
+Per unit (``build/syn/mc_<build>/units.rst``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells small
+     - Flops small
+     - Cells large
+     - Flops large
+     - Macros large
+   * - ``u_band`` (two)
+     - 151,001
+     - 23,046
+     - 165,513
+     - 23,046
+     - none
+   * - ``u_filt`` (two)
+     - 233,965
+     - 8,262
+     - 247,615
+     - 8,510
+     - 40 x fakeregfile_32x46
+   * - ``u_wp``
+     - 59,349
+     - 1,932
+     - 58,126
+     - 1,932
+     - none
+   * - ``u_fetch`` (two)
+     - 21,768
+     - 3,588
+     - 38,076
+     - 5,240
+     - 24 x fakeregfile_64x64 (12 small)
+   * - ``u_cmd``
+     - 21,088
+     - 3,404
+     - 21,088
+     - 3,404
+     - none
+   * - ``u_out``
+     - 15,957
+     - 3,226
+     - 15,957
+     - 3,226
+     - none
+   * - ``u_regs``
+     - 1,558
+     - 217
+     - 1,609
+     - 217
+     - none
+
+The worst register-to-register path in both builds runs from the output
+queue's count through the weighting's ready to the enables of the filter's
+vertical window (+1,287.9 ps large). The worst path into each unit has at
+least +1,280 ps, and the named port paths are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Small
+     - Large
+   * - Command valid and fields to command ready (combinational, through the geometry write hold)
+     - +1,306.0 ps
+     - +1,357.3 ps
+   * - Output ready into the pipes
+     - +1,733.1 ps
+     - +1,733.3 ps
+   * - Read port ready into the fetch units
+     - +2,111.5 ps
+     - +1,999.9 ps
+   * - Read answers into the answer queues
+     - +2,084.9 ps
+     - +1,916.8 ps
+
+The engine meets 3.0 ns before placement with more than 1.2 ns to spare, but
+it is far too large for the layout flow on this machine, which manages about
+60,000 cells. The filters (multipliers with taps chosen per job, eight lanes
+of eight taps in both stages) and the bands (block rows in flops, with the
+window selection and edge clamping in front of each segment) hold 76% of the
+cells. This is listed among the known issues.

@@ -50,6 +50,59 @@ The specification is `doc/interface.rst`. Design notes are in
 `doc/microarchitecture.rst`, the review findings in `doc/design_review.rst` and
 open items in `doc/known_issues.rst`.
 
+## Motion-compensation engine
+
+`pdl_mc` is the first companion block. It takes one inter-prediction command
+per prediction unit, reads the reference windows as 4x4 blocks through read
+ports of the frame store's protocol, runs HEVC's luma and chroma
+interpolation and default or explicit weighted prediction, and returns the
+predicted samples in beats of up to 8 samples, in command order. It drives
+any memory that keeps the read-port protocol, and is tested alone against a
+read-port model and on both builds of the frame store.
+
+```
+ commands (1 per clock)                      read ports, pipe 0 | pipe 1
+      |                                               ^ |
+ +----v-------+  jobs   +--------------+  requests    | |
+ | pdl_mc_cmd |-------->| pdl_mc_fetch |--------------+ |
+ | check,     |  (x2)   | walk, credits|<---------------+ answers
+ | split,     |         | answer queues|
+ | pipe pick  |         +------+-------+
+ +----+-------+                | blocks in stream order
+      | order          +-------v------+  segments  +-------------+
+      | (per command)  | pdl_mc_band  |----------->| pdl_mc_filt |  (two pipes)
+      |                | window rows, |            | H then V,   |
+      |                | edge padding |            | 8 lanes     |
+      |                +--------------+            +------+------+
+      |                                                   | 17-bit predSamples
+      |                +--------------+            +------v------+
+      +--------------->| pdl_mc_out   |<-----------| pdl_mc_wp   |
+                       | command order|            | weighting,  |
+  APB4 -> pdl_mc_regs  | PU status    |            | clip        |
+  irq  <-              +------+-------+            +-------------+
+                              v  beats of up to 8 samples
+```
+
+- Luma 8-tap and chroma 4-tap interpolation at every fraction, picture-edge
+  padding for any vector in the 16-bit range, 17-bit predSamples, default and
+  explicit weighting for one or both lists.
+- Every PU shape of HEVC from 8x4 and 4x8 to 64x64, bi-prediction where the
+  standard allows it, in two pipes that run bi-predicted PUs in lockstep and
+  uni-predicted PUs side by side.
+- Read errors flag the beats computed from the failed blocks and the PU's
+  status; illegal commands are answered with one beat. Commands finish in
+  order, so a read held at the memory delays later commands of the same
+  engine and loses nothing.
+- APB4 registers (geometry, bit depth, status, interrupts, the first failed
+  command, counters) and a C header (`sw/pdl_mc_regs.h`).
+- Three builds of one top module: `pdl_mc_small` (4 ports, 8-bit, 1920x1088),
+  `pdl_mc_large` (8 ports, 8 or 10-bit, 3840x2176) and `pdl_mc_dual`
+  (2 ports, so two engines share the small frame store's 4 ports).
+
+The specification is `doc/mc_interface.rst`, the design notes
+`doc/mc_microarchitecture.rst`, the tests `doc/mc_test_plan.rst` and
+`doc/mc_integration.rst`.
+
 ## Running the checks
 
 ```
@@ -61,12 +114,15 @@ latches, combinational loops, undriven and multiply driven nets), `test` (every
 unit testbench and the top-level test lists on both builds, on models built with
 line coverage), `coverage` (the 90% line and branch gate and the test plan's
 cover points, from the data of those same runs), `mutants` (the mutant table)
-and `formal` (the SymbiYosys proofs and their simulation runs). `.ci/run`
+and `formal` (the SymbiYosys proofs and their simulation runs), and for the
+engine `test-mc` (its unit testbenches, the model's self-test and its test
+lists on the three builds) and `test-int` (the engine on both builds of the
+frame store). `.ci/run`
 installs the packages the tests need (ffmpeg for the test content, ccache for
 the model builds) and calls `make ci`. Verilator 5.052, slang, Yosys with
 `read_slang` and SymbiYosys must be on the path.
 
-All six stages run under one make with one job server. The mutant runs and
+All stages run under one make with one job server. The mutant runs and
 the proofs start beside the tests, each top-level test is a make target of its
 own, started longest first by the times in `dv/scripts/run_times.tsv`
 (written by `make -f dv/tb.mk top-times`), and the coverage report waits for
@@ -99,8 +155,20 @@ the model's declarations.
 | Reduced build `pdl_rfc_layout` | about 40,000 cells, laid out | 225,011 cells, not laid out (missed) | `make pnr` (`syn/synth.sh layout`) |
 | Gate-level checks on the reduced build's netlist | reset from X with every control output known; one top-level test | reset from X passes (3,852 checks); six top-level tests pass | `make pnr` (`dv/gate/run.sh`) |
 | Proofs at small sizes | exactly-once, in-order responses and the gating rule | proved unbounded: read cache order and in-flight limit, scheduler exactly-once delivery, write bound and read bound, power gating rule; undecided and listed: read cache progress; 6 min 44 s alone (9.9 CPU-minutes), 14 minutes beside the tests in `.ci/run`, both before the scheduler's read proof was added (its part alone, `make -C formal -j 2 bsch`, in `doc/formal.rst`) | `make formal` |
-| Mutant table, 30 deliberate one-line test bugs | all killed, at most 2 waived | 26 killed, 2 waived as equivalent (M05, M12), 2 gone with their lines (M01, M03) | `make mutants` |
+| Mutant table, 30 deliberate one-line test bugs of the frame store and 14 of the engine | all killed, at most 2 waived | frame store: 26 killed, 2 waived as equivalent by argument (M05, M12), 2 gone with their lines (M01, M03); engine: 12 killed, 2 proved equivalent by eqy (M36, M39), so four rows are not killed (listed) | `make mutants` |
 | CI run time (`make ci`) | about 30 minutes on 8 cores | 22.2 minutes and 152 CPU-minutes on 8 cores, clean clone, empty compiler cache; a 2-core machine has not been tried | `.ci/run` |
+
+### Engine
+
+| Figure | Requirement | Measured | Make target |
+|---|---|---|---|
+| Clocks per luma sample with ideal read ports (answer after 8 clocks), every CU size and partition mode, most expensive legal prediction, 65,536 luma samples per mode | at most 0.669, small and large builds | worst 0.503 (CU 8, Nx2N); CU 8 2Nx2N 0.454, 2NxN 0.329; CU 16 0.266 to 0.454; CU 32 0.227 to 0.266; CU 64 0.208 to 0.227; the same on both builds | `make test-mc` (`mc_rate_cu8` to `mc_rate_cu64`) |
+| Every output sample equal to the reference model's | every sample of every test | 109 runs on three builds, every beat compared field by field | `make test-mc` |
+| Command-to-first-beat latency, lone 8x8 command, ideal read ports | stated only | 40 to 43 clocks small, 39 to 41 large, 42 to 48 dual | `make test-mc` (`mc_latency`) |
+| Band of CTU rows 1 to 4 on the smooth bi-predicted trace, driving the frame store | within the 60 pictures per second share | small, 1920x1080 8-bit: 284,617 of 1,315,555 clocks (21.6%), 1.33 lookups per clock; large, 3840x2160 10-bit: 455,377 of 657,777 clocks (69.2%), 1.67 lookups per clock | `make test-int-target` |
+| Engine on the frame store: trace, random vectors, reads held at the watermark, a release with reads waiting, two 2-port engines on the small frame store | every sample equal to the model's | all pass on both builds | `make test-int` |
+| Slow-corner setup slack at 333 MHz before placement | at least 0 | small +1,280.1 ps, 504,890 cells; large +1,287.9 ps, 548,223 cells | `make synth-mc` |
+| Engine small enough for the layout flow on this machine | about 60,000 cells | 504,890 and 548,223 cells (missed) | `make synth-mc` |
 
 Synthesis, layout and the open items are described in `doc/synthesis.rst`,
 `doc/layout.rst` and `doc/known_issues.rst`.
@@ -125,4 +193,6 @@ undecided and is kept in `make -C formal open`.
 | `make formal` | the proofs above and their simulation runs |
 | `make model` | the Murphi models of the cache protocol (needs the `rumur` package) |
 | `make synth` | ASAP7 synthesis and slow-corner timing of both builds (see `doc/synthesis.rst`) |
+| `make synth-mc` | the same for the engine's two builds |
+| `make test-int-target` | the engine's target 2 on full-size pictures of both frame store builds (see `doc/mc_integration.rst`) |
 | `make pnr` | the OpenROAD layout flow on ASAP7 for the units laid out so far, synthesis of the reduced layout build, and the gate-level checks (see `doc/layout.rst`) |

@@ -196,7 +196,7 @@ limits, under errors and against the budgets.
      - The slot of a 64x64 bi-predicted PU is released while its reads wait. The Cr blocks come back as errors after about 330 luma beats have left unflagged. Holding the PU's output until every answer is in deadlocks, because a pipe buffers only part of the PU's blocks.
      - medium
      - A beat's error flag is the OR of the flags of the blocks its samples are computed from, and the last beat carries the PU's status. The specification states that earlier beats may leave unflagged.
-     - error answers at every position of a PU from the port model (standalone tests)
+     - error answers at every position of a PU from the port model (``mc_errors``, ``mc_errors_traffic``); a slot released while the engine's reads wait at the watermark and part-way through a 64x64 PU on the frame store (``int_release``, ``int_release_in_flight``, both builds)
    * - MC4
      - A 16x16 PU walked in 8-column strips sends rows 0 to 15 of columns 0 to 7 before row 0 of columns 8 to 15, while the output is in raster order. A short output queue fills and the oldest pipe waits on its own data.
      - medium
@@ -206,4 +206,4 @@ limits, under errors and against the budgets.
      - Several decoder cores share one engine. Core 1's PU reads a row of a picture that core 0 is still writing, and its port is held at the watermark. Core 0's PUs for that row are queued behind it and never come out, so the row is never committed.
      - high
      - Commands of one engine finish in order, so a held read delays that engine until the row is committed. Cores that depend on each other's pictures get an engine each. The port count is a build parameter (2 to 8, even) and a 2-port build is provided. The specification states the contract.
-     - a read held at the port model while later commands wait (standalone)
+     - a read held at the port model while later commands wait (``mc_port_hold``); two 2-port engines on the small frame store, one held at the watermark of a picture still being written while the other completes (``int_two_engines``), and reads held at the watermark (``int_watermark``)

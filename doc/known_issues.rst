@@ -64,6 +64,14 @@ mc_band`` and ``mutants/run.sh mc_wp``).
 Weaknesses
 ----------
 
+* pdl_mc_fetch: while one read port holds its request, the other ports of
+  the same pipe run ahead by only about two blocks each, not up to their
+  answer queues, because each port keeps a short request queue. A held port
+  therefore stops its pipe's reads soon after, which is the same end state
+  the in-order consumption of blocks reaches later.
+* pdl_mc_filt: the output ready of the weighting unit enables the whole
+  filter pipeline (about 3,000 flops per pipe). Synthesis shows it as the
+  worst register path, still +1,280 ps before placement.
 * pdl_bsch: the read bound of the specification (486 clocks small, 814
   large, to the return) is a worst case in which every bank holds old reads
   for one return lane, and the turn arbiter of a lane is round-robin over the

@@ -120,7 +120,7 @@ lists on the three builds) and `test-int` (the engine on both builds of the
 frame store). `.ci/run`
 installs the packages the tests need (ffmpeg for the test content, ccache for
 the model builds) and calls `make ci`. Verilator 5.052, slang, Yosys with
-`read_slang` and SymbiYosys must be on the path.
+`read_slang`, SymbiYosys and eqy must be on the path.
 
 All stages run under one make with one job server. The mutant runs and
 the proofs start beside the tests, each top-level test is a make target of its

@@ -205,8 +205,9 @@ Any motion vector is legal. Fields of a list that does not predict, and the
 weights when ``explicit`` is clear, are ignored.
 
 ``cmd_ready_o`` is low while CTRL.ENABLE is clear, while OrderDepth commands
-are unfinished, and in the access phase of an APB write to BIT_DEPTH,
-PIC_WIDTH or PIC_HEIGHT. A command is finished when its last beat has been
+are unfinished, while the job queues of the pipes have no room for the next
+command, and in the access phase of an APB write to BIT_DEPTH, PIC_WIDTH or
+PIC_HEIGHT. A command is finished when its last beat has been
 taken at the output.
 
 Prediction
@@ -522,9 +523,12 @@ ignored.
      - 0
      - writing 1 to bit 0 clears every counter
 
-A write to FAIL_ID with bit 8 set clears VALID, and a write with bit 8 clear
-changes nothing; neither is refused. Writes to IRQ_STATUS clear the bits
-written as 1.
+A write to FAIL_ID with bit 8 set clears VALID and keeps the id and status
+fields, and a write with bit 8 clear changes nothing; neither is refused.
+Writes to IRQ_STATUS clear the bits written as 1, and a bit whose event falls
+in the clock of its clear stays set. A read of CNT_CLEAR returns zero. The
+range of BIT_DEPTH, PIC_WIDTH and PIC_HEIGHT applies to the whole written
+word, so a write with any bit set outside the field is refused.
 
 Rules of the registers:
 

@@ -142,13 +142,9 @@ Weaknesses
 Not built yet
 -------------
 
-* ``make pnr`` lays out three units of the small build on their own. pdl_cmp
-  and pdl_pwr pass. pdl_loc_lane stopped in clock tree synthesis when hold
-  repair reached its buffer limit, because the minimum input delay was
-  measured from an ideal clock edge. With the unit constraints, which time
-  the inputs from the unit's own clock tree, no hold violation is left there,
-  but the lane's routed figures are not in yet, so ``make pnr`` has not been
-  seen to pass.
+* ``make pnr`` as a whole has not been run since the cache data was split
+  into rows of macros (DR29). Its unit layouts pass, but the reduced build has
+  not been synthesized again, nor its gate-level checks run.
 * The lookup bank at the large build's sizes (``syn/pnr.sh rc_bank``, first
   run, on the RTL before DR29) misses setup on 16 grant outputs in clock tree
   synthesis, by up to 248.3 ps after repair. These paths run from input to

@@ -6,9 +6,8 @@ small build synthesizes to 593,102 cells (``make synth-small``), and the flow ne
 60,000 cells on ASAP7. We therefore lay out the frame store unit by unit, and
 we run the gate-level checks on a reduced build of the whole block,
 ``pdl_rfc_layout``. Three units of the small build are run through the flow
-on their own. ``pdl_cmp`` and ``pdl_pwr`` pass. ``pdl_loc_lane`` stopped in
-clock tree synthesis with the block's constraints and is run with constraints
-of its own (see Results).
+on their own, and all three pass. ``pdl_loc_lane`` is run with constraints of
+its own (see Units).
 
 ``make pnr`` runs three steps:
 
@@ -97,7 +96,9 @@ Results
 -------
 
 Each column comes from one run of ``syn/pnr.sh <unit>``, the first step of
-``make pnr``, with ``NUM_CORES=2`` on a machine shared with other builds. A
+``make pnr``, with ``NUM_CORES=2`` on a machine shared with other builds.
+``pdl_loc_lane`` was run with ``syn/constraint_unit.sdc``, the others with
+``syn/constraint.sdc``. A
 change to a unit or to the package needs a new run. The sign-off figures are
 read from the routed design with extracted parasitics. Cells after synthesis
 are the total of the flow's synthesis report, and standard cells after layout
@@ -125,52 +126,52 @@ the count of its final report.
      -
      - 9,023
      - 17,761
-     - not reached
+     - 18,711
    * - Utilization
      -
      - 44.4 %
      - 44.9 %
-     - not reached
+     - 42.3 %
    * - Signal nets without a wire
      - none
      - 0 of 8,590
      - 0 of 17,128
-     - not reached
+     - 0 of 18,817
    * - Detailed router violations
      - none
      - 0
      - 0
-     - not reached
+     - 0
    * - Setup, slow corner (WNS, TNS)
      - no negative slack
      - +1,395.3 ps, 0 ps
      - +1,102.7 ps, 0 ps
-     - not reached
+     - +1,481.1 ps, 0 ps
    * - Hold, slow corner (WNS, TNS)
      - no negative slack
      - +54.7 ps, 0 ps
      - +71.7 ps, 0 ps
-     - not reached
+     - +63.2 ps, 0 ps
    * - Setup, fast corner (WNS, TNS)
      - no negative slack
      - +1,712.5 ps, 0 ps
      - +1,909.4 ps, 0 ps
-     - not reached
+     - +1,632.8 ps, 0 ps
    * - Hold, fast corner (WNS, TNS)
      - no negative slack
      - +40.6 ps, 0 ps
      - +33.5 ps, 0 ps
-     - not reached
+     - +32.5 ps, 0 ps
    * - Run time
      -
      - 109 min
      - 150 min
-     - 14 min, stopped
+     - 168 min
    * - Result
      -
      - pass
      - pass
-     - fail, stopped in clock tree synthesis (run with ``syn/constraint.sdc``)
+     - pass
 
 ``pdl_cmp`` passes. Its worst setup path runs from ``out_ready_i`` into the
 output skid register (``skid_beat_q``), inside the 600 ps input budget. Its
@@ -188,18 +189,24 @@ in detailed routing, which left 2,200, 395, 245 and 4 violations after its
 first four passes and none after the fifth. Its peak memory was 5.2 GB, in
 detailed routing.
 
-The first run of ``pdl_loc_lane``, with ``syn/constraint.sdc``, stopped in
-clock tree synthesis, where hold repair reached the flow's buffer limit
-(``RSZ-0060``, 20 % of the cells) after 3,743 hold buffers. Before repair,
-1,300 endpoints violated hold, by up to 139.2 ps. They are flops loaded
-straight from the lane's input ports: the probe data (``now_data_i``) into
-the probe stage, the table read responses into the queue entries and the
-misses into the map's input FIFO. The 50 ps minimum input delay was taken from
-the ideal clock edge, while these flops see the insertion delay of the clock
-tree. With ``syn/constraint_unit.sdc`` (see Units) hold repair in clock tree
-synthesis finds no violation and inserts no buffer, and no setup violation is
-found there either. The lane's column above is filled in from that run once
-it has finished routing.
+``pdl_loc_lane`` passes. Its worst setup path runs from ``data_ready_i`` to
+``done_o``, inside the 600 ps budgets at both ends. Its worst hold path is at
+the fast corner, inside the map (``b_valid_q`` to ``key_valid_o``). Hold
+repair found no violation in clock tree synthesis or after global routing, so
+the run added no hold buffer. It spent 28 minutes in global routing and 129
+minutes in detailed routing, which left 3,222, 318 and 143 violations after
+its first three passes and none after the fourth. Its peak memory was 5.8 GB,
+in detailed routing. The machine ran at a load of about 20 on 8 cores.
+
+An earlier run of the lane, with ``syn/constraint.sdc``, stopped in clock tree
+synthesis, where hold repair reached the flow's buffer limit (``RSZ-0060``,
+20 % of the cells) after 3,743 hold buffers. Before repair, 1,300 endpoints
+violated hold, by up to 139.2 ps. They are flops loaded straight from the
+lane's input ports: the probe data (``now_data_i``) into the probe stage, the
+table read responses into the queue entries and the misses into the map's
+input FIFO. The 50 ps minimum input delay was taken from the ideal clock edge,
+while these flops see the insertion delay of the clock tree. This is why the
+lane is run with the unit constraints (see Units).
 
 Lookup bank
 -----------

@@ -158,6 +158,6 @@ Not built yet
   not been laid out, nor have pdl_bsch (``syn/config_bsch.mk``, not run),
   pdl_rc, pdl_pack, pdl_dcmp, pdl_loc_awc and pdl_regs.
 * Neither full build has been placed, so the synthesis margins have no wire
-  delay. The cache data address has the least, +175.9 ps in the large build
-  (``make synth-large``), to cover the wires to 35 data macros. A registered
-  address per macro row would add margin and has not been done.
+  delay. The least is the read port's ready, +360.8 ps in the large build
+  (``make synth-large``), which goes through a lookup bank's arbiter and back
+  within the 600 ps port budgets.

@@ -228,7 +228,7 @@ of them at macro inputs, which have a 50 ps hold time. These are paths from
 input to output, and the unit constraints give them 600 ps at each end and, on
 the input side, the insertion delay of the clock tree. In the block,
 ``wait_i`` is decoded from the reorder entry state registers of the ingress,
-and the grants return to the ingress and on to the read port's ready (+401.5
+and the grants return to the ingress and on to the read port's ready (+360.8
 ps before placement in the large build, ``make synth-large``), so neither end
 sees 600 ps. The unit constraints also give the output delays from the ideal
 edge, which costs an in-to-out path one insertion delay. A second run needs

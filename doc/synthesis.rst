@@ -115,10 +115,12 @@ Results
 -------
 
 All figures come from ``make synth`` (``syn/synth.sh small`` and
-``syn/synth.sh large``). Since those runs the RTL has changed only in a
-comment of ``pdl_bsch_pool``, in the reduced layout configuration of
-``pdl_pkg``, and in ``pdl_regs_cnt``, whose event registers were gathered into
-one struct register with the same logic. Area is the Liberty area of
+``syn/synth.sh large``). The large build was synthesized again after the data
+access of each lookup bank was moved a clock earlier (DR29), and its figures
+are from that run. The small build's figures come from the run before that
+change, which also predates a comment change in ``pdl_bsch_pool``, the reduced
+layout configuration of ``pdl_pkg``, and the gathering of the event registers
+of ``pdl_regs_cnt`` into one struct register with the same logic. Area is the Liberty area of
 the cells and macros. Timing is at the slow corner with ideal clocks and no
 wire parasitics, with the port delays of ``syn/constraint.sdc``.
 
@@ -144,19 +146,19 @@ wire parasitics, with the port delays of ``syn/constraint.sdc``.
      - +31.1
      - 42 minutes
    * - ``pdl_rfc_large``
-     - 1,175,373
-     - 144,221
-     - 150,446
-     - 68,237
-     - +175.9
+     - 1,171,955
+     - 144,473
+     - 150,037
+     - 68,397
+     - +360.8
      - 0
      - +31.1
-     - 82 minutes
+     - 153 minutes
 
 Both builds meet 3.0 ns before placement. The run times are those of the
 flow's synthesis step on a machine shared with other builds and test runs
-(load between 10 and 25 on 8 cores). The same step took 25 and 61 minutes on
-a quieter machine in an earlier run. Hold means little before the clock tree
+(load between 10 and 25 on 8 cores, about 20 for the large build's last run).
+The same step took 25 and 61 minutes on a quieter machine in an earlier run. Hold means little before the clock tree
 is built.
 
 The small build uses 60 ``fakeram7_256x32``, 24 ``fakeregfile_128x64`` and 16
@@ -180,9 +182,9 @@ from the flow's cell report):
      - 113,466
      - 14,594
      - 14,687
-     - 189,977
+     - 189,195
      - 19,426
-     - 23,467
+     - 23,439
    * - ``u_cmp``
      - 7,580
      - 1,094
@@ -194,23 +196,23 @@ from the flow's cell report):
      - 44,653
      - 6,560
      - 5,765
-     - 86,023
+     - 83,920
      - 13,120
-     - 11,390
+     - 11,253
    * - ``u_loc``
      - 159,351
      - 24,423
      - 21,537
-     - 277,190
+     - 276,627
      - 29,964
-     - 33,801
+     - 33,768
    * - ``u_pack``
      - 34,611
      - 4,756
      - 4,622
-     - 45,427
+     - 45,430
      - 6,529
-     - 6,087
+     - 6,073
    * - ``u_pwr``
      - 14,308
      - 1,127
@@ -222,16 +224,16 @@ from the flow's cell report):
      - 201,469
      - 28,648
      - 26,926
-     - 525,619
-     - 69,576
-     - 69,274
+     - 525,643
+     - 69,828
+     - 68,993
    * - ``u_regs``
      - 17,154
      - 2,040
      - 2,214
-     - 25,656
+     - 25,659
      - 3,135
-     - 3,323
+     - 3,408
    * - top level
      - 410
      - 50
@@ -240,19 +242,24 @@ from the flow's cell report):
      - 53
      - 86
 
-Every macro is in ``u_rc``: 28,523 um2 in the small build and 68,237 um2 in
+Every macro is in ``u_rc``: 28,523 um2 in the small build and 68,397 um2 in
 the large one.
 
 Worst paths
 -----------
 
-The worst path of each build runs from ``l3_hit_q`` of a lookup bank, which
-selects between the hit address and the install address, to the address pins
-of that bank's data macros. The ten worst register-to-register endpoints of
-each build are ten address pins of one such bank, all at the same slack:
-+535.2 ps in the small build (bank 1, 30 macros) and +175.9 ps in the large
-one (bank 3, 35 macros). The worst path into each unit and the named paths
-are given below (``syn/sta.tcl``, ``build/syn/<build>/report.txt``).
+In the small build's run the worst path runs from ``l3_hit_q`` of a lookup
+bank, which selected between the hit address and the install address, to the
+address pins of that bank's data macros. The ten worst register-to-register
+endpoints are ten address pins of one such bank, all at +535.2 ps (bank 1, 30
+macros). The same path had +175.9 ps in the large build (bank 3, 35 macros)
+before DR29. Since then each row of data macros is driven from its own
+address, enable and write enable registers, and in the large build these
+paths have +2,698.0 ps. Its worst path is now the read port's ready
+(+360.8 ps), and its worst register-to-register path runs from the geometry
+registers into the event registers of the counters (+969.3 ps). The worst path
+into each unit and the named paths are given below (``syn/sta.tcl``,
+``build/syn/<build>/report.txt``).
 
 .. list-table::
    :header-rows: 1
@@ -264,7 +271,7 @@ are given below (``syn/sta.tcl``, ``build/syn/<build>/report.txt``).
    * - Read port ready (in to out, 600 ps budget at each end)
      - ``rd_req_i`` to ``rd_req_ready_o``
      - +529.5
-     - +401.5
+     - +360.8
    * - Write port ready through the scheduler, power manager and output queue
      - the compressor's skid register to ``wr_ready_o``
      - +2,209.9
@@ -272,15 +279,16 @@ are given below (``syn/sta.tcl``, ``build/syn/<build>/report.txt``).
    * - Request counts into the counters
      - ``rd_req_i`` to the event register of ``pdl_regs_cnt``
      - +960.4
-     - +661.3
+     - +623.6
    * - Committed-row bitmap to its readers (the packer's row query included)
      - a committed bit to the watermark of its slot
      - +2,516.8
-     - +2,495.6
+     - +2,501.6
    * - Cache data address to its 30 or 35 macros per lookup bank
-     - ``l3_hit_q`` to a data macro's address pin
+     - small: ``l3_hit_q`` to a data macro's address pin; large: a row's
+       enable register (``row_en_q``) to its macros' enable
      - +535.2
-     - +175.9
+     - +2,698.0
    * - Read response ready into the cache's output queues
      - ``rd_rsp_ready_i`` to an output queue count
      - +2,180.1
@@ -288,27 +296,27 @@ are given below (``syn/sta.tcl``, ``build/syn/<build>/report.txt``).
    * - Into ``u_bsch``
      - a read queue pointer, through the lane arbiters and the pool's pick, to a bank's access register
      - +1,049.8
-     - +995.1
+     - +996.9
    * - Into ``u_loc``
      - a lane's slot register to the map's input queue count
      - +1,341.6
-     - +1,002.7
+     - +1,006.6
    * - Into ``u_pack``
      - a slot state to the sequencer's filler flag
      - +1,278.2
-     - +1,258.2
+     - +1,220.2
    * - Into ``u_cmp``
      - a slot state to the compressor's stage registers
      - +1,642.9
-     - +1,624.4
+     - +1,566.7
    * - Into ``u_pwr``
      - the geometry to the unused-bank register
      - +1,861.7
-     - +1,850.5
+     - +1,827.8
    * - Into ``u_dcmp``
      - a lane's pending-queue pointer to its used count
      - +2,170.9
-     - +2,156.9
+     - +2,166.5
 
 The earlier runs missed in the bank scheduler (-329.5 ps small, -907.4 ps
 large) and on the read port's ready (-1.0 ps small, -154.7 ps large). Three
@@ -329,18 +337,20 @@ identical apart from wall-clock lines.
   events one clock later, which takes the accepted-request sum off the read
   port's ready path.
 
-The read response ready row was added to ``syn/sta.tcl`` after the runs
-above. Its figures come from ``syn/sta.tcl`` (small) and the same query (large)
-run again in OpenSTA on the netlists of those runs. The packer's ready paths end in ``u_pack``, whose worst path
-has more than 1,250 ps in both builds, so neither ready path needs a
-register.
+The read response ready row was added to ``syn/sta.tcl`` after the small
+build's run. Its small-build figure comes from the same query run again in
+OpenSTA on that run's netlist. The packer's ready paths end in ``u_pack``,
+whose worst path has more than 1,200 ps in both builds, so neither ready path
+needs a register.
 
 The read port's ready still depends on the request in the same clock, as the
 rule "ready only in the clock its lookup bank grants" needs, and it meets the
-600 ps input and output budgets with +401.5 ps to spare in the large build.
-The cache data address has the least margin. Its 175.9 ps in the large build
-must cover the wires to 35 macros after placement, which has not been run for
-that build.
+600 ps input and output budgets with +360.8 ps to spare in the large build.
+DR29 did not change the logic of that path, which had +401.5 ps in the large
+build's run before it. It is now the path with the least margin in the large
+build. The cache data address, enables and write enables of every macro row
+come straight from registers, and their +2,698.0 ps covers the wires to the
+five macros of a row. No full build has been placed.
 
 Run time
 --------

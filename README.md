@@ -92,7 +92,7 @@ the model's declarations.
 | Write port rate, full-range blocks | 1 beat per clock | 0.906 small, 0.731 large (banks allow 0.906 and 0.730) | `make test` (`wr_rate`) |
 | Line and branch coverage of `rtl/`, both builds, unit and top-level tests | at least 90% each | lines 1,196 of 1,196 (100%), branches 940 of 942 (99.8%), 5 exclusions; 99 of 99 cover-point bins | `make coverage` |
 | Slow-corner setup slack at 333 MHz before placement, small build | at least 0 | +529.5 ps, 593,102 cells; read port ready +529.5 ps; synthesis 42 minutes on a shared machine | `make synth-small` |
-| The same, large build | at least 0 | +175.9 ps (cache data address), 1,175,373 cells; read port ready +401.5 ps; synthesis 82 minutes on a shared machine | `make synth-large` |
+| The same, large build | at least 0 | +360.8 ps (read port ready), 1,171,955 cells; cache data address and enables from per-row registers +2,698.0 ps (+175.9 ps before); synthesis 153 minutes on a shared machine | `make synth-large` |
 | Layout at 333 MHz, both corners, units of the small build | routed, no DRC, no negative slack | pdl_cmp: setup +1,395 ps, hold +54.7 ps (slow), +1,713 ps and +40.6 ps (fast); pdl_pwr: +1,103 ps and +71.7 ps (slow), +1,909 ps and +33.5 ps (fast); both routed with 0 DRC; pdl_loc_lane, with its own port constraints (`syn/constraint_unit.sdc`): +1,481 ps and +63.2 ps (slow), +1,633 ps and +32.5 ps (fast), routed with 0 DRC | `make pnr` (`syn/pnr.sh <unit>`) |
 | Layout at 333 MHz, one lookup bank of the large build | routed, no DRC, no negative slack | first run, on the RTL before the per-row data access: 87,966 cells after synthesis; 16 grant outputs miss setup by up to 248.3 ps after repair in clock tree synthesis; not routed (missed) | `syn/pnr.sh rc_bank` |
 | Reduced build `pdl_rfc_layout` | about 40,000 cells, laid out | 225,011 cells, not laid out (missed) | `make pnr` (`syn/synth.sh layout`) |

@@ -223,10 +223,10 @@ ps, on a path from ``wait_i`` through the delivery scan, the credit check and
 the lookup arbiter to ``rep_grant_o``. In clock tree synthesis 17 grant
 outputs (``new_grant_o``, ``rep_grant_o``) miss setup by up to 729.1 ps before
 repair, and 16 still miss by up to 248.3 ps when setup repair gives up
-(``RSZ-0062``). Hold repair then fixes 857 endpoints with 1,660 buffers, most
-of them at macro inputs, which have a 50 ps hold time. These are paths from
-input to output, and the unit constraints give them 600 ps at each end and, on
-the input side, the insertion delay of the clock tree. In the block,
+(``RSZ-0062``). Hold repair then fixes 857 endpoints with 1,660 buffers, the
+worst of them at macro inputs, which have a 50 ps hold time. These are paths
+from input to output, and the unit constraints give them 600 ps at each end
+and, on the input side, the insertion delay of the clock tree. In the block,
 ``wait_i`` is decoded from the reorder entry state registers of the ingress,
 and the grants return to the ingress and on to the read port's ready (+360.8
 ps before placement in the large build, ``make synth-large``), so neither end

@@ -170,13 +170,9 @@ Not built yet
   properties run as concurrent assertions in every engine test.
 * ``make coverage`` measures the frame store's RTL only. No line or branch
   coverage of the engine has been measured.
-* ``make pnr`` lays out three units of the small build on their own. pdl_cmp
-  and pdl_pwr pass. pdl_loc_lane stopped in clock tree synthesis when hold
-  repair reached its buffer limit, because the minimum input delay was
-  measured from an ideal clock edge. With the unit constraints, which time
-  the inputs from the unit's own clock tree, no hold violation is left there,
-  but the lane's routed figures are not in yet, so ``make pnr`` has not been
-  seen to pass.
+* ``make pnr`` as a whole has not been run since the cache data was split
+  into rows of macros (DR29). Its unit layouts pass, but the reduced build has
+  not been synthesized again, nor its gate-level checks run.
 * The lookup bank at the large build's sizes (``syn/pnr.sh rc_bank``, first
   run, on the RTL before DR29) misses setup on 16 grant outputs in clock tree
   synthesis, by up to 248.3 ps after repair. These paths run from input to
@@ -190,6 +186,6 @@ Not built yet
   not been laid out, nor have pdl_bsch (``syn/config_bsch.mk``, not run),
   pdl_rc, pdl_pack, pdl_dcmp, pdl_loc_awc and pdl_regs.
 * Neither full build has been placed, so the synthesis margins have no wire
-  delay. The cache data address has the least, +175.9 ps in the large build
-  (``make synth-large``), to cover the wires to 35 data macros. A registered
-  address per macro row would add margin and has not been done.
+  delay. The least is the read port's ready, +360.8 ps in the large build
+  (``make synth-large``), which goes through a lookup bank's arbiter and back
+  within the 600 ps port budgets.

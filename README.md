@@ -156,7 +156,7 @@ the model's declarations.
 | Gate-level checks on the reduced build's netlist | reset from X with every control output known; one top-level test | reset from X passes (3,852 checks); six top-level tests pass | `make pnr` (`dv/gate/run.sh`) |
 | Proofs at small sizes | exactly-once, in-order responses and the gating rule | proved unbounded: read cache order and in-flight limit, scheduler exactly-once delivery, write bound and read bound, power gating rule; undecided and listed: read cache progress; 6 min 44 s alone (9.9 CPU-minutes), 14 minutes beside the tests in `.ci/run`, both before the scheduler's read proof was added (its part alone, `make -C formal -j 2 bsch`, in `doc/formal.rst`) | `make formal` |
 | Mutant table, 30 deliberate one-line test bugs of the frame store and 14 of the engine | all killed, at most 2 waived | frame store: 26 killed, 2 waived as equivalent by argument (M05, M12), 2 gone with their lines (M01, M03); engine: 12 killed, 2 proved equivalent by eqy (M36, M39), so four rows are not killed (listed) | `make mutants` |
-| CI run time (`make ci`) | about 30 minutes on 8 cores | 22.2 minutes and 152 CPU-minutes on 8 cores, clean clone, empty compiler cache; a 2-core machine has not been tried | `.ci/run` |
+| CI run time (`make ci`) | about 30 minutes on 8 cores | 22.2 minutes and 152 CPU-minutes on 8 cores before the engine's tests joined; with them, a clean-clone run on 8 cores had taken over 45 minutes and was not finished when last timed; a 2-core machine has not been tried (missed) | `.ci/run` |
 
 ### Engine
 

@@ -30,6 +30,9 @@ Missed figures
    * - Engine small enough to lay out whole (about 60,000 cells)
      - 504,890 cells small, 548,223 large (``make synth-mc``)
      - The two filters (multipliers with per-job taps, eight taps in each of eight lanes in both stages) and the two bands (block rows in flops, window selection and edge clamping per segment) hold 76% of the cells. One synthesis of each build has been run and no reduction has been tried yet.
+   * - CI time, about 30 minutes on 8 cores
+     - over 45 minutes with the engine's tests, the run not timed to its end (``.ci/run``)
+     - The engine's lists, its tests on the frame store and two eqy proofs of mutant rows were added beside the frame store's runs. No list has been moved out of CI yet, and a 2-core machine has not been tried.
 
 Failing tests
 -------------

@@ -17,3 +17,8 @@ export POST_FINAL_REPORT_TCL = $(PDL_ROOT)/syn/pnr_corners.tcl
 # Hold is repaired to 20 ps above zero, because the repair sees estimated
 # wires and the routed parasitics of the final report can differ a little.
 export HOLD_SLACK_MARGIN   = 20
+
+# The 28 bank interfaces give the scheduler 8,796 ports, which do not fit the
+# edge of a die sized for 40% utilization at two tracks apart, so the die is
+# sized by the pins instead.
+export CORE_UTILIZATION    = 30

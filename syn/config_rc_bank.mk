@@ -16,3 +16,8 @@ export POST_FINAL_REPORT_TCL = $(PDL_ROOT)/syn/pnr_corners.tcl
 # Hold is repaired to 20 ps above zero, because the repair sees estimated
 # wires and the routed parasitics of the final report can differ a little.
 export HOLD_SLACK_MARGIN   = 20
+
+# Two buffers that repair_design puts between the macro columns find no free
+# site within the default reach of detailed placement, so it may move cells
+# twice as far.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {1000 200}

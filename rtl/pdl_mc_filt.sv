@@ -18,59 +18,161 @@ module pdl_mc_filt
   localparam bit HasBd10 = (Cfg.SampleW > 8);
   localparam int unsigned Taps = 8;  // luma taps; chroma uses the first or last four
   localparam int unsigned ChromaTaps = 4;
+  localparam int unsigned ChromaSamples = McLanes + ChromaTaps - 1;
   localparam int unsigned HistRows = Taps - 1;
   localparam int unsigned HistCols = 8;  // segments of the widest window row
-  localparam int unsigned Pairs = Taps / 2;
-  localparam int unsigned TapW = 8;
-  localparam int unsigned HProdW = McSampleW + 1 + TapW;
-  localparam int unsigned HPairW = HProdW + 1;
-  localparam int unsigned HSumW = HProdW + 3;
-  localparam int unsigned VProdW = McInterW + TapW;
-  localparam int unsigned VPairW = VProdW + 1;
-  localparam int unsigned VSumW = VProdW + 3;
+  localparam int unsigned Parts = 4;
   localparam int unsigned VShift = 6;
+  localparam int unsigned HSumW = McInterW + 2;  // before the 10-bit shift
+  localparam int unsigned VSumW = McPredW + VShift;
 
-  // TAP TABLES
-  localparam int LumaTable[4][Taps] = '{
-      '{0, 0, 0, 64, 0, 0, 0, 0},
-      '{-1, 4, -10, 58, 17, -5, 1, 0},
-      '{-1, 4, -11, 40, 40, -11, 4, -1},
-      '{0, 1, -5, 17, 58, -10, 4, -1}
-  };
-  localparam int ChromaTable[8][ChromaTaps] = '{
-      '{0, 64, 0, 0},
-      '{-2, 58, 10, -2},
-      '{-4, 54, 16, -2},
-      '{-6, 46, 28, -4},
-      '{-4, 36, 36, -4},
-      '{-4, 28, 46, -6},
-      '{-2, 16, 54, -4},
-      '{-2, 10, 58, -2}
-  };
-
-  typedef logic signed [TapW-1:0] tap_t;
-  typedef tap_t [Taps-1:0] taps_t;
   typedef logic [McLanes-1:0][McInterW-1:0] inter_row_t;
 
-  // Chroma taps sit on the first four samples horizontally and on the last
-  // four rows vertically, where the newest rows of the history are.
-  function automatic taps_t select_taps(logic chroma, logic [McFracW-1:0] frac, logic vertical);
-    taps_t taps;
-    taps = '0;
-    if (!chroma) begin
-      for (int k = 0; k < Taps; k++) begin
-        taps[k] = TapW'(LumaTable[frac[1:0]][k]);
-      end
-    end else if (vertical) begin
-      for (int k = 0; k < ChromaTaps; k++) begin
-        taps[k+Taps-ChromaTaps] = TapW'(ChromaTable[frac][k]);
-      end
+  // CONSTANT PRODUCTS
+  // Sums wrap at their width. Only the bits kept after the final shift are
+  // used, and no bit depends on the bits above it, so the results are exact.
+  typedef logic signed [VSumW-1:0] term_t;
+
+  // A filter result is (parts[0] + parts[1]) - (parts[2] + parts[3])
+  typedef term_t [Parts-1:0] parts_t;
+
+  typedef struct packed {
+    term_t times6;
+    term_t times10;
+    term_t times28;
+    term_t times36;
+    term_t times46;
+    term_t times54;
+    term_t times58;
+  } multiples_t;
+
+  // Fraction 1, and fraction 3 with the window reversed
+  function automatic parts_t quarter_parts(term_t [Taps-2:0] x);
+    parts_t parts;
+    parts[0] = ((x[1] <<< 2) + (x[3] <<< 6)) + ((x[3] <<< 1) + (x[4] <<< 4));
+    parts[1] = x[4] + x[6];
+    parts[2] = (x[0] + (x[2] <<< 3)) + ((x[2] <<< 1) + (x[3] <<< 3));
+    parts[3] = (x[5] <<< 2) + x[5];
+    return parts;
+  endfunction
+
+  function automatic parts_t half_parts(term_t [Taps-1:0] x);
+    term_t  outer;
+    term_t  second;
+    term_t  third;
+    term_t  inner;
+    parts_t parts;
+    outer    = x[0] + x[7];
+    second   = x[1] + x[6];
+    third    = x[2] + x[5];
+    inner    = x[3] + x[4];
+    parts[0] = (second <<< 2) + (inner <<< 5);
+    parts[1] = inner <<< 3;
+    parts[2] = outer + (third <<< 3);
+    parts[3] = (third <<< 1) + third;
+    return parts;
+  endfunction
+
+  function automatic multiples_t multiples(term_t x);
+    multiples_t m;
+    m.times6  = (x <<< 2) + (x <<< 1);
+    m.times10 = (x <<< 3) + (x <<< 1);
+    m.times28 = (x <<< 5) - (x <<< 2);
+    m.times36 = (x <<< 5) + (x <<< 2);
+    m.times46 = m.times36 + m.times10;
+    m.times54 = (x <<< 6) - m.times10;
+    m.times58 = (x <<< 6) - m.times6;
+    return m;
+  endfunction
+
+  // Outer chroma taps go to the subtracted parts
+  function automatic parts_t chroma_parts(term_t [ChromaTaps-1:0] y, multiples_t [ChromaTaps-1:0] m,
+                                          logic [McFracW-1:0] frac);
+    parts_t parts;
+    unique case (frac)
+      3'd0: parts[0] = y[1] <<< 6;
+      3'd1: parts[0] = m[1].times58;
+      3'd2: parts[0] = m[1].times54;
+      3'd3: parts[0] = m[1].times46;
+      3'd4: parts[0] = m[1].times36;
+      3'd5: parts[0] = m[1].times28;
+      3'd6: parts[0] = y[1] <<< 4;
+      default: parts[0] = m[1].times10;
+    endcase
+    unique case (frac)
+      3'd0: parts[1] = '0;
+      3'd1: parts[1] = m[2].times10;
+      3'd2: parts[1] = y[2] <<< 4;
+      3'd3: parts[1] = m[2].times28;
+      3'd4: parts[1] = m[2].times36;
+      3'd5: parts[1] = m[2].times46;
+      3'd6: parts[1] = m[2].times54;
+      default: parts[1] = m[2].times58;
+    endcase
+    unique case (frac)
+      3'd0: parts[2] = '0;
+      3'd1, 3'd6, 3'd7: parts[2] = y[0] <<< 1;
+      3'd3: parts[2] = m[0].times6;
+      default: parts[2] = y[0] <<< 2;
+    endcase
+    unique case (frac)
+      3'd0: parts[3] = '0;
+      3'd1, 3'd2, 3'd7: parts[3] = y[3] <<< 1;
+      3'd5: parts[3] = m[3].times6;
+      default: parts[3] = y[3] <<< 2;
+    endcase
+    return parts;
+  endfunction
+
+  // Vertical chroma taps for fractions 0 to 4. The taps sum to 64, so the
+  // second sample is taken 64 times and every other tap multiplies its
+  // sample's difference from the second.
+  function automatic parts_t chroma_centred_parts(term_t [ChromaTaps-1:0] y,
+                                                  logic [McFracW-1:0] frac);
+    term_t  lead;
+    term_t  near;
+    term_t  trail;
+    parts_t parts;
+    lead     = y[0] - y[1];
+    near     = y[2] - y[1];
+    trail    = y[3] - y[1];
+    parts[0] = y[1] <<< 6;
+    unique case (frac)
+      3'd0: parts[1] = '0;
+      3'd1: parts[1] = (near <<< 3) + (near <<< 1);
+      3'd2: parts[1] = near <<< 4;
+      3'd3: parts[1] = (near <<< 5) - (near <<< 2);
+      default: parts[1] = (near <<< 5) + (near <<< 2);
+    endcase
+    unique case (frac)
+      3'd0: parts[2] = '0;
+      3'd1: parts[2] = lead <<< 1;
+      3'd3: parts[2] = (lead <<< 2) + (lead <<< 1);
+      default: parts[2] = lead <<< 2;
+    endcase
+    unique case (frac)
+      3'd0: parts[3] = '0;
+      3'd1, 3'd2: parts[3] = trail <<< 1;
+      default: parts[3] = trail <<< 2;
+    endcase
+    return parts;
+  endfunction
+
+  // A zero luma fraction takes the identity tap on the fourth sample
+  function automatic parts_t select_parts(logic chroma, logic [1:0] luma_frac, parts_t quarter,
+                                          parts_t half, term_t centre, parts_t chroma_result);
+    parts_t parts;
+    parts = '0;
+    if (chroma) begin
+      parts = chroma_result;
+    end else if (luma_frac == 2'd2) begin
+      parts = half;
+    end else if (luma_frac != 2'd0) begin
+      parts = quarter;
     end else begin
-      for (int k = 0; k < ChromaTaps; k++) begin
-        taps[k] = TapW'(ChromaTable[frac][k]);
-      end
+      parts[0] = centre <<< 6;
     end
-    return taps;
+    return parts;
   endfunction
 
   function automatic logic is_chroma(pdl_pkg::pdl_plane_e plane);
@@ -95,47 +197,35 @@ module pdl_mc_filt
   } hist_t;
 
   // PIPELINE CONTROL
-  // A stall holds every stage, and the input skid register keeps the
-  // segment port's ready off the output's ready.
+  // The output keeps a spare result, so every stage advances on a flop and
+  // the weighting unit's ready loads only the output register. The spare is
+  // filled when the output is held, and the stages stop until it drains.
   logic run_q;
   logic advance;
   logic accept;
-  logic skid_valid_q;
-  pdl_mc_seg_t skid_q;
-  logic src_valid;
-  pdl_mc_seg_t src_seg;
   logic a_valid_q;
   logic b_valid_q;
   logic c_valid_q;
   logic d_valid_q;
   logic e_valid_q;
-  logic f_valid_q;
+  logic out_valid_q;
+  logic spare_valid_q;
+  logic push;
+  logic out_load;
   logic bd10;
 
   assign bd10 = HasBd10 && bd10_i;
-  assign advance = !f_valid_q || pred_ready_i;
-  assign seg_ready_o = run_q && !skid_valid_q;
+  assign advance = !spare_valid_q;
+  assign seg_ready_o = run_q && advance;
   assign accept = seg_valid_i && seg_ready_o;
-  assign src_valid = skid_valid_q || accept;
-  assign src_seg = skid_valid_q ? skid_q : seg_i;
+  assign push = advance && e_valid_q;
+  assign out_load = !out_valid_q || pred_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q        <= 1'b0;
-      skid_valid_q <= 1'b0;
+      run_q <= 1'b0;
     end else begin
       run_q <= 1'b1;
-      if (advance) begin
-        skid_valid_q <= 1'b0;
-      end else if (accept) begin
-        skid_valid_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept && !advance) begin
-      skid_q <= seg_i;
     end
   end
 
@@ -151,49 +241,75 @@ module pdl_mc_filt
       c_valid_q <= 1'b0;
       d_valid_q <= 1'b0;
       e_valid_q <= 1'b0;
-      f_valid_q <= 1'b0;
     end else if (advance) begin
-      a_valid_q <= src_valid;
+      a_valid_q <= accept;
       b_valid_q <= a_valid_q;
       c_valid_q <= b_valid_q;
       d_valid_q <= c_valid_q && c_out_row;
       e_valid_q <= d_valid_q;
-      f_valid_q <= e_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance && src_valid) begin
+    if (accept) begin
       a_meta_q <= '{
-          info: src_seg.info,
-          first: src_seg.first,
-          last: src_seg.last,
-          row: src_seg.row,
-          seg: src_seg.seg,
-          err: src_seg.err
+          info: seg_i.info,
+          first: seg_i.first,
+          last: seg_i.last,
+          row: seg_i.row,
+          seg: seg_i.seg,
+          err: seg_i.err
       };
       for (int s = 0; s < McSegSamples; s++) begin
-        a_samples_q[s] <= bd10 ? src_seg.samples[s] : McSampleW'(src_seg.samples[s][7:0]);
+        a_samples_q[s] <= bd10 ? seg_i.samples[s] : McSampleW'(seg_i.samples[s][7:0]);
       end
     end
   end
 
   // STAGE B: HORIZONTAL PRODUCTS
-  taps_t                                            taps_h;
-  logic signed [McLanes-1:0][Pairs-1:0][HPairW-1:0] h_pairs;
-  meta_t                                            b_meta_q;
-  logic signed [McLanes-1:0][Pairs-1:0][HPairW-1:0] b_pairs_q;
+  // Each chroma sample is multiplied once, for the up to four lanes reading it
+  logic                                                 a_chroma;
+  logic                                                 a_mirror;
+  multiples_t [ChromaSamples-1:0]                       h_multiples;
+  logic       [      McLanes-1:0][Parts-1:0][HSumW-1:0] h_parts;
+  meta_t                                                b_meta_q;
+  logic       [      McLanes-1:0][Parts-1:0][HSumW-1:0] b_parts_q;
 
-  assign taps_h = select_taps(is_chroma(a_meta_q.info.plane), a_meta_q.info.frac_x, 1'b0);
+  assign a_chroma = is_chroma(a_meta_q.info.plane);
+  assign a_mirror = a_meta_q.info.frac_x[1:0] == 2'd3;
+
+  always_comb begin
+    for (int s = 0; s < ChromaSamples; s++) begin
+      h_multiples[s] = multiples(term_t'(a_samples_q[s]));
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < McLanes; i++) begin
-      for (int m = 0; m < Pairs; m++) begin
-        logic signed [HProdW-1:0] even;
-        logic signed [HProdW-1:0] odd;
-        even = HProdW'($signed({1'b0, a_samples_q[i+2*m]}) * $signed(taps_h[2*m]));
-        odd = HProdW'($signed({1'b0, a_samples_q[i+2*m+1]}) * $signed(taps_h[2*m+1]));
-        h_pairs[i][m] = HPairW'(even) + HPairW'(odd);
+      term_t      [      Taps-1:0] window;
+      term_t      [      Taps-2:0] quarter_window;
+      term_t      [ChromaTaps-1:0] chroma_window;
+      multiples_t [ChromaTaps-1:0] chroma_multiples;
+      parts_t                      quarter;
+      parts_t                      half;
+      parts_t                      chroma;
+      parts_t                      parts;
+      for (int k = 0; k < Taps; k++) begin
+        window[k] = term_t'(a_samples_q[i+k]);
+      end
+      for (int k = 0; k < Taps - 1; k++) begin
+        quarter_window[k] = a_mirror ? window[Taps-1-k] : window[k];
+      end
+      for (int k = 0; k < ChromaTaps; k++) begin
+        chroma_window[k]    = window[k];
+        chroma_multiples[k] = h_multiples[i+k];
+      end
+      quarter = quarter_parts(quarter_window);
+      half = half_parts(window);
+      chroma = chroma_parts(chroma_window, chroma_multiples, a_meta_q.info.frac_x);
+      parts = select_parts(a_chroma, a_meta_q.info.frac_x[1:0], quarter, half, window[3], chroma);
+      for (int p = 0; p < Parts; p++) begin
+        h_parts[i][p] = HSumW'(parts[p]);
       end
     end
   end
@@ -201,7 +317,7 @@ module pdl_mc_filt
   always_ff @(posedge clk_i) begin
     if (advance && a_valid_q) begin
       b_meta_q  <= a_meta_q;
-      b_pairs_q <= h_pairs;
+      b_parts_q <= h_parts;
     end
   end
 
@@ -220,10 +336,7 @@ module pdl_mc_filt
   always_comb begin
     for (int i = 0; i < McLanes; i++) begin
       logic signed [HSumW-1:0] sum;
-      sum = '0;
-      for (int m = 0; m < Pairs; m++) begin
-        sum += HSumW'($signed(b_pairs_q[i][m]));
-      end
+      sum = (b_parts_q[i][0] + b_parts_q[i][1]) - (b_parts_q[i][2] + b_parts_q[i][3]);
       t_row[i] = McInterW'(sum >>> (bd10 ? 2 : 0));
     end
   end
@@ -275,8 +388,8 @@ module pdl_mc_filt
   );
 
   // STAGE D: VERTICAL WINDOW
-  // Window rows 0 to T-2 only fill the history. The chroma rows older than
-  // its three may hold another job's rows, so they are cleared.
+  // Window rows 0 to T-2 only fill the history. A chroma job reads only the
+  // newest three rows, and the older ones may hold another job's rows.
   logic                         c_chroma;
   logic         [McWinRowW-1:0] c_first_out;
   logic         [  McSizeW-1:0] c_remain;
@@ -305,35 +418,51 @@ module pdl_mc_filt
       end else begin
         d_err_q <= c_meta_q.err || (|hist_c.err);
       end
-      for (int r = 0; r < HistRows; r++) begin
-        d_rows_q[r] <= (c_chroma && r < Taps - ChromaTaps) ? '0 : hist_c.rows[r];
-      end
-      d_rows_q[Taps-1] <= c_t_q;
+      d_rows_q[HistRows-1:0] <= hist_c.rows;
+      d_rows_q[Taps-1]       <= c_t_q;
     end
   end
 
   // STAGE E: VERTICAL PRODUCTS
-  taps_t                                              taps_v;
-  logic signed  [ McLanes-1:0][Pairs-1:0][VPairW-1:0] v_pairs;
-  pdl_mc_info_t                                       e_info_q;
-  logic         [  McColW-1:0]                        e_col_q;
-  logic                                               e_last_q;
-  logic         [  McRowW-1:0]                        e_row_q;
-  logic         [McCountW-1:0]                        e_count_q;
-  logic                                               e_err_q;
-  logic signed  [ McLanes-1:0][Pairs-1:0][VPairW-1:0] e_pairs_q;
+  logic                                              d_chroma;
+  logic                                              d_mirror;
+  logic                                              d_chroma_mirror;  // fractions 5 to 7
+  logic         [ McFracW-1:0]                       d_chroma_frac;  // 8 - frac when mirrored
+  logic         [ McLanes-1:0][Parts-1:0][VSumW-1:0] v_parts;
+  pdl_mc_info_t                                      e_info_q;
+  logic         [  McColW-1:0]                       e_col_q;
+  logic                                              e_last_q;
+  logic         [  McRowW-1:0]                       e_row_q;
+  logic         [McCountW-1:0]                       e_count_q;
+  logic                                              e_err_q;
+  logic         [ McLanes-1:0][Parts-1:0][VSumW-1:0] e_parts_q;
 
-  assign taps_v = select_taps(is_chroma(d_info_q.plane), d_info_q.frac_y, 1'b1);
+  assign d_chroma = is_chroma(d_info_q.plane);
+  assign d_mirror = d_info_q.frac_y[1:0] == 2'd3;
+  assign d_chroma_mirror = d_info_q.frac_y > 3'd4;
+  assign d_chroma_frac = d_chroma_mirror ? 3'd0 - d_info_q.frac_y : d_info_q.frac_y;
 
   always_comb begin
     for (int i = 0; i < McLanes; i++) begin
-      for (int m = 0; m < Pairs; m++) begin
-        logic signed [VProdW-1:0] even;
-        logic signed [VProdW-1:0] odd;
-        even = VProdW'($signed(d_rows_q[2*m][i]) * $signed(taps_v[2*m]));
-        odd = VProdW'($signed(d_rows_q[2*m+1][i]) * $signed(taps_v[2*m+1]));
-        v_pairs[i][m] = VPairW'(even) + VPairW'(odd);
+      term_t  [      Taps-1:0] column;
+      term_t  [      Taps-2:0] quarter_column;
+      term_t  [ChromaTaps-1:0] chroma_column;
+      parts_t                  quarter;
+      parts_t                  half;
+      parts_t                  chroma;
+      for (int k = 0; k < Taps; k++) begin
+        column[k] = term_t'($signed(d_rows_q[k][i]));
       end
+      for (int k = 0; k < Taps - 1; k++) begin
+        quarter_column[k] = d_mirror ? column[Taps-1-k] : column[k];
+      end
+      for (int k = 0; k < ChromaTaps; k++) begin
+        chroma_column[k] = d_chroma_mirror ? column[Taps-1-k] : column[Taps-ChromaTaps+k];
+      end
+      quarter = quarter_parts(quarter_column);
+      half = half_parts(column);
+      chroma = chroma_centred_parts(chroma_column, d_chroma_frac);
+      v_parts[i] = select_parts(d_chroma, d_info_q.frac_y[1:0], quarter, half, column[3], chroma);
     end
   end
 
@@ -345,37 +474,50 @@ module pdl_mc_filt
       e_row_q   <= d_row_q;
       e_count_q <= d_count_q;
       e_err_q   <= d_err_q;
-      e_pairs_q <= v_pairs;
+      e_parts_q <= v_parts;
     end
   end
 
-  // STAGE F: VERTICAL SUM
-  logic signed [McLanes-1:0][McPredW-1:0] pred_row;
+  // STAGE F: VERTICAL SUM AND OUTPUT
+  pdl_mc_pred_t result;
+  pdl_mc_pred_t spare_q;
 
   always_comb begin
+    result.info  = e_info_q;
+    result.row   = e_row_q;
+    result.col   = e_col_q;
+    result.count = e_count_q;
+    result.last  = e_last_q;
+    result.err   = e_err_q;
     for (int i = 0; i < McLanes; i++) begin
       logic signed [VSumW-1:0] sum;
-      sum = '0;
-      for (int m = 0; m < Pairs; m++) begin
-        sum += VSumW'($signed(e_pairs_q[i][m]));
-      end
-      pred_row[i] = McPredW'(sum >>> VShift);
+      sum = (e_parts_q[i][0] + e_parts_q[i][1]) - (e_parts_q[i][2] + e_parts_q[i][3]);
+      result.pred[i] = McPredW'(sum >>> VShift);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q   <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q   <= spare_valid_q || push;
+      spare_valid_q <= 1'b0;
+    end else if (push) begin
+      spare_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance && e_valid_q) begin
-      pred_o.info  <= e_info_q;
-      pred_o.row   <= e_row_q;
-      pred_o.col   <= e_col_q;
-      pred_o.count <= e_count_q;
-      pred_o.last  <= e_last_q;
-      pred_o.err   <= e_err_q;
-      pred_o.pred  <= pred_row;
+    if (push) begin
+      spare_q <= result;
+    end
+    if (out_load && (spare_valid_q || push)) begin
+      pred_o <= spare_valid_q ? spare_q : result;
     end
   end
 
-  assign pred_valid_o = f_valid_q;
+  assign pred_valid_o = out_valid_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -454,8 +596,16 @@ module pdl_mc_filt
   ));
   a_closed_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !seg_ready_o);
-  a_skid_not_overwritten :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !skid_valid_q);
+  a_spare_behind_output :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spare_valid_q |-> pred_valid_o);
+  a_spare_drains :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spare_valid_q && pred_ready_i |=> !spare_valid_q);
+  a_spare_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spare_valid_q && !pred_ready_i |=> spare_valid_q && $stable(
+      spare_q
+  ));
   a_occupancy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q <= 7);
   a_job_starts_at_origin :

@@ -605,7 +605,9 @@ module tb_pdl_mc_filt;
       end
     endcase
 
-    rst_n = 1'b0;
+    // Start high, so the reset edge comes whatever the random start value was
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
 

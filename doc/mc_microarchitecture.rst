@@ -75,16 +75,140 @@ These units are described by their own comments. In short:
   pipe's stream to port k mod P/2. Each port (``pdl_mc_fetch_port``) keeps a
   short request queue and an answer queue with one reserved entry per
   request, so ``rd_rsp_ready_o`` stays high.
-* ``pdl_mc_band`` holds three block rows of up to 19 blocks, clamps window
-  columns and rows to the plane, and sends one 15-sample (luma) or
-  11-sample (chroma) segment per clock, also across job boundaries.
+* ``pdl_mc_band`` holds three block rows of up to 19 blocks in banked RAM
+  wrappers, clamps window columns and rows to the plane, and sends one
+  15-sample (luma) or 11-sample (chroma) segment per clock, also across job
+  boundaries. It is described below.
 * ``pdl_mc_filt`` runs the horizontal taps, keeps the previous seven rows of
   intermediates per segment column in a RAM, and runs the vertical taps.
   Every job runs all of its window rows with the identity tap for a zero
-  fraction, so the two pipes of a bi command stay in step.
+  fraction, so the two pipes of a bi command stay in step. It is described
+  below.
 * ``pdl_mc_wp`` weights the predictions. Its lane 0 takes pipe 0's uni
   predictions and every bi pair, and lane 1 takes pipe 1's uni predictions.
   Bi results leave on pipe 0's beat port.
+
+Band
+----
+
+A band keeps three block row buffers of up to 19 blocks, enough for the 71
+columns of a luma window at any alignment. Buffers are filled at the tail in
+stream order and freed at the head once the last window row that clamps into
+them has been sent, so a window row can be cut from a buffer that is still
+being filled.
+
+The blocks sit in five banks by block column. Column j of buffer b is word
+4b + j / 5 of bank j mod 5. A bank is five ``pdl_ram_1r1w`` arrays, one per
+sample row of a block (12 words of four samples) and one for the error flags
+(12 words of one bit). Every array is far below 4,096 bits, so the wrappers
+keep them in flops.
+
+A segment passes three stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Walk
+     - Picks the next segment of the head job. Its window columns sit at line
+       samples clamp(shift + 8s + i, 0, top), i = 0 to 14 (10 for chroma).
+       The segment is sent when the block of its last sample has arrived and
+       the output queue has room for it and for the segments in the later
+       stages. The stage works out the first block, the banks under the
+       segment and each bank's word.
+   * - Read
+     - Each bank under the segment reads one word from the array of the
+       window row's sample row, and its flag. A luma segment spans at most
+       five blocks and a chroma segment four, so each bank is read once.
+   * - Cut
+     - The four-sample words are put in column order by a rotation on the
+       first bank, shifted by the first sample's place in its block (0 to 3
+       samples), and the samples past the plane's or window's edge are
+       replaced by the edge sample. The flag is the OR of the flags read.
+
+The segment then enters a four-entry output queue, two clocks after the walk
+sent it. Nothing stalls after the walk, because the walk holds a segment back
+while the queue lacks room for it.
+
+Fill takes up to P/2 consecutive blocks per clock, at most four. They land in
+distinct banks, and each writes its four sample rows and its flag at once, so
+no array takes more than one write and one read per clock.
+
+Note that a buffer freed by the walk can be written again in the clock of
+its last read. This relies on the wrapper returning the old word when the
+word read is also written in that clock.
+
+Filter
+------
+
+A filter has eight lanes. Each clock it takes one segment of a window row
+and, from window row T - 1 on (T is 8 for luma and 4 for chroma), gives one
+segment of eight 17-bit predSamples. Every product is a constant multiple,
+built from shifts and adds and picked by the job's plane and fraction. No
+stage multiplies two signals.
+
+Every tap set ends in four parts, and the result is (p0 + p1) - (p2 + p3).
+The parts are registered, so one sum stage serves every plane and fraction.
+
+* Luma fractions 1 and 3 share one tree. For fraction 3 the lane reverses its
+  window before the tree.
+* The half-sample filter adds its four mirrored sample pairs first.
+* A zero luma fraction takes the identity tap (64 on the fourth sample), so a
+  job runs the same schedule whatever its fractions.
+* Horizontal chroma multiplies each of the 11 samples once by the tap
+  magnitudes (2, 4, 6, 10, 16, 28, 36, 46, 54, 58 and 64). A sample is read
+  by up to four lanes, and each lane picks its four products by the fraction.
+* Vertical chroma has no sample shared between lanes. A lane folds fractions
+  5 to 7 onto 3 to 1 by reversing its four rows. Because the taps sum to 64,
+  it takes 64 times the second row and multiplies the other rows'
+  differences from the second row by their taps (at most 6, 36 and 4). This
+  needs fewer adders than the full set of multiples.
+
+We keep the sums at 18 bits horizontally and 23 bits vertically and let them
+wrap. Only the bits kept after the final shift are used, and no bit of a sum
+depends on the bits above it, so every result is exact for any 16-bit
+intermediate, not only for the range the horizontal stage produces.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - A
+     - Input register. Sample bits above the bit depth are cleared.
+   * - B
+     - Horizontal parts: window reversal, two adds, selection by plane and
+       fraction.
+   * - C
+     - Horizontal sum (two adds), shift by BD - 8, history read and write.
+   * - D
+     - Vertical window of seven history rows and the new row.
+   * - E
+     - Vertical parts: row reversal, two adds, selection by plane and
+       fraction.
+   * - F
+     - Vertical sum (two adds), shift by 6, output register or spare.
+
+In stage B the chroma multiples take two adds before the selection (46, 54
+and 58 are built from 36, 10 and 6). In stage E the row differences and
+their multiples take two. The luma trees take the window reversal and then
+two adds, so no stage has more than two adds in series.
+
+The history keeps seven rows of intermediates per segment column, one word
+per column in a ``pdl_ram_1r1w``. A segment reads its column's word as it
+enters stage C and writes it back, shifted by its own row, as it leaves.
+When the next segment is in the same column, the written word is forwarded,
+because the wrapper returns the old word on a read of the word being
+written. A chroma job reads only the newest three rows.
+
+The output has a spare register. Every stage advances while the spare is
+empty, so the stall enable of about 3,000 flops comes from a flop, and the
+weighting unit's ready only loads the output register. When the output is
+held and stage E carries a result, the result goes into the spare and the
+stages stop until the output is taken. The segment port's ready is the same
+flop term, so it does not depend on the weighting unit's ready either. At
+most seven segments are in the unit.
 
 Output order
 ------------
@@ -126,7 +250,7 @@ Queues
    * - Block rows
      - ``pdl_mc_band``
      - 3 rows of 19 blocks
-     - flops
+     - ``pdl_ram_1r1w`` (25 arrays in flops)
    * - Intermediate history, per pipe
      - ``pdl_mc_filt``
      - 7 rows of 8 segments

@@ -171,7 +171,8 @@ Motion-compensation engine
 The engine's plan was reviewed in the same way before its RTL was written.
 The reviewer read the requirements, the frame store's read-port
 specification and the plan, and worked cases in ordinary operation, at the
-limits, under errors and against the budgets.
+limits, under errors and against the budgets. A review of the engine's RTL and
+synthesis added MC6 and MC7.
 
 .. list-table::
    :header-rows: 1
@@ -207,3 +208,13 @@ limits, under errors and against the budgets.
      - high
      - Commands of one engine finish in order, so a held read delays that engine until the row is committed. Cores that depend on each other's pictures get an engine each. The port count is a build parameter (2 to 8, even) and a 2-port build is provided. The specification states the contract.
      - a read held at the port model while later commands wait (``mc_port_hold``); two 2-port engines on the small frame store, one held at the watermark of a picture still being written while the other completes (``int_two_engines``), and reads held at the watermark (``int_watermark``)
+   * - MC6
+     - Every product of both filter stages was a general signed multiply of a sample or intermediate by a tap chosen per job, 128 multipliers per pipe. The two filters held 233,965 of the small build's 504,890 cells, for taps that are constants of the standard.
+     - medium
+     - Each product is built from shifts and adds of the constant taps and selected by the fraction. The luma quarter and three-quarter filters share one adder tree on a reversed window, the half filter adds its mirrored pairs first, and the identity tap stays for a zero fraction. Each sample's chroma multiples are formed once and shared by the lanes that read it. No multiply of two signals remains, and the stages advance on a spare output register, so the weighting unit's ready no longer enables the whole pipeline.
+     - the filter's unit bench (every fraction, both bit depths, rates) and every engine list on the three builds, every beat against the reference model; ``make synth-mc``
+   * - MC7
+     - The band kept three rows of 19 blocks in flop arrays, copied a 76-sample line into a register every clock and picked each of the 15 segment samples with a 76-to-1 multiplexer: 151,001 cells and 23,046 flops in the two bands of the small build.
+     - medium
+     - The block rows sit behind the RAM wrappers in five banks by block column, so the up to NumPorts/2 blocks taken in a clock land in distinct banks and a segment reads only its sample row of the at most five blocks under it. The segment is cut from those 20 samples with a shift of at most three samples and the edge replication.
+     - the pipe-front unit bench and every engine list on the three builds, with the band's assertions on bank writes, reads and segment span; ``make synth-mc``

@@ -12,8 +12,7 @@ and later draws only add rows.
 
 Every draw is `mutants/draw.sh UNIT CONTROL DATA SEED`. The seeds of the frame
 store's rows (M01 to M30) were not written down when they were drawn. The
-motion-compensation engine's rows were drawn on one control and one data line
-per unit.
+engine's first draw took one control and one data line per unit.
 
 | Rows | Unit | Seed |
 |---|---|---|
@@ -25,6 +24,24 @@ per unit.
 | M41, M42 | mc_out | 6106 |
 | M43, M44 | mc_regs | 6107 |
 
+A second draw added 16 rows to the engine's share, 8 in control logic and 8
+in data. The band and the filter, the two largest units, gave three rows each
+and the other five units two each (one control and one data line).
+
+| Rows | Unit | Control | Data | Seed |
+|---|---|---|---|---|
+| M45, M46 | mc_cmd | 1 | 1 | 6201 |
+| M47, M48 | mc_fetch | 1 | 1 | 6202 |
+| M49 to M51 | mc_band | 2 | 1 | 6203 |
+| M52 to M54 | mc_filt | 1 | 2 | 6204 |
+| M55, M56 | mc_wp | 1 | 1 | 6205 |
+| M57, M58 | mc_out | 1 | 1 | 6206 |
+| M59, M60 | mc_regs | 1 | 1 | 6207 |
+
+The second draw ran on a clean checkout of the committed tree, because the
+file pattern of a unit also matches layout wrappers (`rtl/pdl_mc_*_small.sv`)
+that are not part of the engine.
+
 The files of a unit are `rtl/pdl_UNIT.sv` and `rtl/pdl_UNIT_*.sv`, so the
 share of `mc_fetch` also holds `pdl_mc_fetch_port.sv`.
 
@@ -32,7 +49,7 @@ share of `mc_fetch` also holds `pdl_mc_fetch_port.sv`.
 
 | Column | Content |
 |---|---|
-| id | row name, M01 to M44 |
+| id | row name, M01 to M60 |
 | unit | unit whose share the row belongs to |
 | kind | control or data, as drawn |
 | file | RTL file that holds the line |

@@ -174,13 +174,72 @@
       end
     endtask
 
-    // Reads of the slot still unanswered, heads held at its watermark and
-    // contexts inside it, all taken at the edge of the RELEASE
     task release_now(int unsigned slot, output int unsigned in_flight,
                      output int unsigned same_clock);
-      bit held = 0, mid_row = 0;
       host.release_slot(slot);
       past_edge();
+      release_taken(slot, in_flight, same_clock);
+    endtask
+
+    // A port that has reads in flight and fewer than 32 takes a read below the
+    // watermark in the clock it is presented. The read of the slot is therefore
+    // presented in the access phase of the RELEASE on such a port, and both
+    // meet at one edge whatever the read timing. Responses are held until that
+    // edge so that the port cannot empty before it.
+    task release_with_read(int unsigned slot, int unsigned port, pdl_rd_req_t ahead[$],
+                           pdl_rd_req_t request, output int unsigned in_flight,
+                           output int unsigned same_clock, output bit met);
+      int unsigned ready_percent = rd.rsp_ready_percent, presented_with;
+      longint unsigned start = pdl_log::cycle;
+      pdl_rd_item_t item;
+
+      // Responses held, then the reads ahead taken by the port
+      rd.rsp_ready_percent = 0;
+      foreach (ahead[i]) rd.add(port, ahead[i]);
+      do begin
+        @(negedge env.sys.clk_i);
+        past_edge();
+      end while ((rd.pending[port].size() != 0 || env.rd_vif.rsp_ready[port]) &&
+                 pdl_log::cycle - start < 4000);
+      presented_with = rd.expected[port].size();
+      if (rd.pending[port].size() != 0 || presented_with == 0 || presented_with >= 32)
+        pdl_log::error($sformatf(
+                       "stimulus: port %0d holds %0d reads and has %0d in flight before the RELEASE",
+                       port, rd.pending[port].size(), presented_with));
+
+      // RELEASE setup, then the read with the access phase
+      host.apb.lock.get();
+      apb_setup(RegRelease, slot);
+      @(negedge env.sys.clk_i);
+      past_edge();
+      host.apb.vif.penable = 1;
+      item.request = request;
+      item.probe = 0;
+      rd.pending[port].push_back(item);
+      env.rd_vif.req_valid[port] = 1;
+      env.rd_vif.req[port] = request;
+      @(negedge env.sys.clk_i);
+      past_edge();
+      if (!host.apb.vif.done_q) pdl_log::error($sformatf("RELEASE of slot %0d not done", slot));
+      if (host.apb.vif.pslverr_q) pdl_log::error($sformatf("RELEASE of slot %0d: PSLVERR", slot));
+      host.apb.idle();
+      host.apb.lock.put();
+
+      met = env.rd_vif.req_fire_q[port] && rd.expected[port].size() != 0 &&
+            rd.expected[port][$].request == request &&
+            rd.expected[port][$].accepted_cycle == pdl_log::cycle;
+      if (met)
+        pdl_log::info($sformatf("RELEASE of slot %0d met a read on port %0d with %0d in flight", slot,
+                                port, presented_with));
+      release_taken(slot, in_flight, same_clock);
+      rd.rsp_ready_percent = ready_percent;
+    endtask
+
+    // Reads of the slot still unanswered, heads held at its watermark and
+    // contexts inside it, all taken at the edge of the RELEASE
+    task release_taken(int unsigned slot, output int unsigned in_flight,
+                       output int unsigned same_clock);
+      bit held = 0, mid_row = 0;
       in_flight = 0;
       same_clock = 0;
       for (int p = 0; p < int'(NumPorts); p++) begin
@@ -1096,7 +1155,9 @@
       int unsigned slot, in_flight, same_clock, same_reads = 0, same_beats = 0, beats_before = 0;
       int unsigned beats_written = 0, last_ctx = NumCtx - 1;
       logic [31:0] info;
-      bit slot_live, stream_stop, early_taken, early_written;
+      int unsigned meet_port;
+      pdl_rd_req_t ahead[$];
+      bit slot_live, stream_stop, early_taken, early_written, read_met;
       start_reads(geometry);
       set_wake(0, 32);
       irq_allowed[IrqLateWake] = 1;
@@ -1149,11 +1210,24 @@
             end
           end
         join_none
+
+        // The meeting port gets a short batch, so that it can take them all
+        // with fewer than 32 in flight
+        meet_port = round % NumPorts;
         rd.rsp_ready_percent = 100;
         for (int p = 0; p < int'(NumPorts); p++)
-          repeat (150) rd.add(p, block_in_row(slot, $urandom_range(geometry.height_ctus - 2, 0)));
+          repeat (p == meet_port ? $urandom_range(20, 1) : 150)
+            rd.add(p, block_in_row(slot, $urandom_range(geometry.height_ctus - 2, 0)));
         env.wait_cycles($urandom_range(120, 20));
-        release_now(slot, in_flight, same_clock);
+        ahead.delete();
+        repeat ($urandom_range(8, 1))
+          ahead.push_back(block_in_row(slot, $urandom_range(geometry.height_ctus - 2, 0)));
+        release_with_read(slot, meet_port, ahead,
+                          block_in_row(slot, $urandom_range(geometry.height_ctus - 2, 0)),
+                          in_flight, same_clock, read_met);
+        if (!read_met)
+          pdl_log::error($sformatf("round %0d: port %0d did not take the read presented with the RELEASE",
+                                   round, meet_port));
         same_reads += same_clock;
         if (offer_cycle == pdl_log::cycle && offer_slot == slot) same_beats++;
         env.wait_cycles(40);

@@ -15,12 +15,14 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 
 # README test command. One make runs every stage under one job server, so the mutants and
 # the proofs run beside the tests, and the coverage report waits for the data of every test.
+# The test targets run the lines of the lists not marked long. test-long runs the others and
+# the engine's target 2 on the frame store, outside CI.
 ci: ci-coverage mutants formal lint elab test-mc test-int
 
-ci-coverage: test
+ci-coverage: test test-mc
 	$(MAKE) -f dv/cov.mk coverage
 
-.PHONY: all ci ci-coverage content lint lint-mc elab elab-mc test coverage model formal mutants synth synth-mc pnr clean
+.PHONY: all ci ci-coverage content lint lint-mc elab elab-mc test test-long coverage model formal mutants synth synth-mc pnr clean
 
 all: lint elab test
 
@@ -57,25 +59,42 @@ content:
 	$(MAKE) -f dv/tb.mk top-content
 
 test: content
-	$(MAKE) -C dv test JOBS=$(JOBS)
+	RUN_SET=ci $(MAKE) -C dv test JOBS=$(JOBS)
 
-# Motion-compensation engine tests, every list on every build
+# Motion-compensation engine tests: the model self-test, then its lists on every build and its
+# fetch and filter unit benches, on coverage models (dv/mc test)
 .PHONY: test-mc
 
 test-mc:
 	$(MAKE) -C dv/mc/unit/model test JOBS=$(JOBS) BUILD=$(abspath $(BUILD_DIR))/mc/model
-	$(MAKE) -C dv/mc/unit/fetch all JOBS=$(JOBS) BUILD_DIR=$(abspath $(BUILD_DIR))/mc_front
-	$(MAKE) -C dv/mc/unit/filt test JOBS=$(JOBS) BUILD_DIR=$(abspath $(BUILD_DIR))/mc_filt
-	$(MAKE) -C dv/mc test JOBS=$(JOBS) MC_BUILD=$(abspath $(BUILD_DIR))/mc
+	$(MAKE) -C dv/mc/unit/fetch lint JOBS=$(JOBS) BUILD_DIR=$(abspath $(BUILD_DIR))/mc_front
+	RUN_SET=ci $(MAKE) -C dv/mc test JOBS=$(JOBS) MC_BUILD=$(abspath $(BUILD_DIR))/mc
 
 # The engine on the frame store, and the engine's target 2 there (long, outside CI)
 .PHONY: test-int test-int-target
 
 test-int:
-	$(MAKE) -C dv/int test JOBS=$(JOBS) INT_BUILD=$(abspath $(BUILD_DIR))/int
+	RUN_SET=ci $(MAKE) -C dv/int test JOBS=$(JOBS) INT_BUILD=$(abspath $(BUILD_DIR))/int
 
 test-int-target:
 	$(MAKE) -C dv/int target JOBS=$(JOBS) INT_BUILD=$(abspath $(BUILD_DIR))/int
+
+# LONG RUNS (outside CI)
+.PHONY: test-long-top test-long-mc test-long-int
+
+test-long: test-long-top test-long-mc test-long-int test-int-target
+
+test-long-top: content
+	RUN_SET=long $(MAKE) -C dv top JOBS=$(JOBS)
+
+# The engine's lists have no line marked long at present, and then only the report runs
+test-long-mc:
+	mkdir -p $(BUILD_DIR)/mc
+	RUN_SET=long $(MAKE) -C dv/mc test JOBS=$(JOBS) MC_BUILD=$(abspath $(BUILD_DIR))/mc
+
+test-long-int:
+	mkdir -p $(BUILD_DIR)/int
+	RUN_SET=long $(MAKE) -C dv/int test JOBS=$(JOBS) INT_BUILD=$(abspath $(BUILD_DIR))/int
 
 # COVERAGE OF THE LAST TEST RUN
 coverage:
@@ -107,12 +126,15 @@ synth-mc: synth-mc_small synth-mc_large
 # A failed unit layout does not stop the reduced-build steps, but the target
 # fails. The gate-level checks run only on a netlist that has just passed
 # synthesis, to avoid checking a stale one.
-PNR_UNITS   := cmp pwr loc_lane
+PNR_UNITS    := cmp pwr loc_lane
+PNR_MC_UNITS := mc_cmd mc_fetch mc_band mc_filt mc_wp mc_out mc_regs
 
 pnr:
 	status=0; \
 	for unit in $(PNR_UNITS); do syn/pnr.sh $$unit || status=1; done; \
 	{ syn/synth.sh layout && dv/gate/run.sh; } || status=1; \
+	for unit in $(PNR_MC_UNITS); do syn/pnr.sh $$unit || status=1; done; \
+	{ syn/synth.sh mc_small && dv/gate/run_mc.sh; } || status=1; \
 	exit $$status
 
 clean:

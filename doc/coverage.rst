@@ -1,21 +1,32 @@
 Code coverage
 =============
 
-We take line and branch coverage of the RTL, and the bins of the test plan's
-covergroups, from the runs of ``make test`` itself. There is no second pass.
-Every unit testbench and the top-level testbench of each build are built once
-with Verilator's ``--coverage-line``, and the top level also with
-``--coverage-user`` and ``PDL_COVERAGE`` for the covergroups. Every test writes
-its own data file under ``build/cov``. The configuration file
-``dv/scripts/coverage.vlt`` turns line coverage off for the testbench, so only
-``rtl/`` is instrumented. Toggle and expression coverage are not built, and
-the top-level models compile their run-time code with ``-O2``.
+We take line and branch coverage of the RTL, and the bins of the test plans'
+covergroups, from the runs of ``make test`` (the frame store) and
+``make test-mc`` (the motion-compensation engine) themselves. Every unit
+testbench and the top-level testbench of each build are built once with
+Verilator's ``--coverage-line``, and the top levels also with
+``--coverage-user`` and ``PDL_COVERAGE`` (frame store) or ``PDL_MC_COVERAGE``
+(engine) for the covergroups. Every test writes its own data file under
+``build/cov``. The configuration file ``dv/scripts/coverage.vlt`` turns line
+coverage off for the testbench, so only ``rtl/`` is instrumented. Toggle and
+expression coverage are not built, and the top-level models compile their
+run-time code with ``-O2``.
 
-``make coverage`` merges the data files with ``verilator_coverage --write``,
-applies the exclusions and checks the figures. It reads what the last
-``make test`` wrote, so it must run after it. ``make ci`` runs it as a gate
-once every test has written its data. The plain models that ``make -f dv/tb.mk
-top-run`` and the mutant runs build are unchanged and carry no coverage.
+The engine's fetch and filter unit benches are the one second pass. Their own
+makefiles build plain models, and ``make test-mc`` runs them there first. The
+last step of ``make test-mc`` (``make -C dv/mc test``) then builds both benches
+again with ``--coverage-line`` added to their Verilator options and runs every
+line of their lists once more, each run with its own data file.
+
+``make coverage`` merges the data files of each block with
+``verilator_coverage --write``, applies the exclusions and checks the figures,
+first for the frame store and then for the engine, and fails if either fails.
+``make -f dv/cov.mk coverage-rfc`` and ``coverage-mc`` report one block each.
+It reads what the last ``make test`` and ``make test-mc`` wrote, so it must
+run after both. ``make ci`` runs it as a gate once every test has written its
+data. The plain models that ``make -f dv/tb.mk top-run``, ``make -C dv/mc run``
+and the mutant runs build are unchanged and carry no coverage.
 
 Lines and branches
 ------------------
@@ -48,9 +59,18 @@ any of them ran it at least once in any test.
 
 Continuous assignments carry no line points, but a conditional operator in
 one gives its two branch points like any other. Assertions carry no points.
-The goal is at least 90% of lines and at least 90% of branches. A file with
-no points (pdl_rfc.sv, for example, which only connects units) does not
-appear in the report.
+The goal is at least 90% of lines and at least 90% of branches for each block
+on its own. The engine's files are ``rtl/pdl_mc.sv`` and ``rtl/pdl_mc_*.sv``,
+measured from the engine's tests. Every other file of ``rtl/`` belongs to the
+frame store and is measured from the frame store's tests, including the FIFO
+and RAM wrappers that the engine shares. A file with no points (pdl_rfc.sv,
+for example, which only connects units) does not appear in the report.
+
+Note that Verilator 5.052 does not count the arms of an ``if`` in a function
+when they end in ``return``. A function of the same shape as the clamps in pdl_mc_cmd.sv and
+pdl_mc_band.sv, called from a continuous assignment with -5, 3 and 50 and a
+limit of 9, returns 0, 3 and 9, while the data file gives both ``return`` arms
+a count of zero. Such arms are left in the figures as missed points.
 
 Runs
 ----
@@ -62,7 +82,8 @@ Runs
      - Tests
      - Data files
    * - top level, small and large
-     - every line of the top-level test lists, ``known`` lines included
+     - every line of the top-level test lists not marked ``long``, ``known``
+       lines included
      - ``build/cov/top/<build>/<test>.<seed>.dat``
    * - pdl_rc
      - ``dv/unit/rc/tests.list``
@@ -76,10 +97,21 @@ Runs
    * - pdl_regs
      - one run per build
      - ``build/cov/regs/<build>.dat``
+   * - engine top level, small, large and dual
+     - every line of ``dv/mc/tests/*.list`` not marked ``long``, ``known``
+       lines included
+     - ``build/cov/mc/top/<build>/<test>.<seed>.dat``
+   * - pdl_mc_fetch, pdl_mc_fetch_port and pdl_mc_band
+     - ``dv/mc/unit/fetch/tests.list``
+     - ``build/cov/mc/fetch/b<build>.<mode>.<seed>.dat``
+   * - pdl_mc_filt and pdl_mc_wp
+     - ``dv/mc/unit/filt/tests.list``
+     - ``build/cov/mc/filt/<build>.<test>.<arguments>.dat``, with the spaces
+       of the arguments turned into ``_`` and ``+`` and ``=`` into ``.``
 
-The reference model self-test holds no RTL and is not built for coverage. The
-known-issue lists of the pdl_rc and pdl_loc testbenches are not part of
-``make test`` and are not merged.
+The reference model self-tests of both blocks hold no RTL and are not built
+for coverage. The known-issue lists of the pdl_rc and pdl_loc testbenches are
+not part of ``make test`` and are not merged.
 
 Checks
 ------
@@ -87,17 +119,21 @@ Checks
 ``dv/scripts/cov_report.sh`` fails the target when:
 
 - a data file expected from the test lists is missing, empty or older than
-  the newest file in ``rtl/``;
+  the newest file in ``rtl/``, or a line of a top-level list carries a mark
+  other than ``long``;
 - the merge fails, or a data line, point or exclusion cannot be parsed;
 - an exclusion's text does not occur on exactly one line of its file, or
   the line carries no point of the stated kind;
 - the line or branch figure is below 90%;
-- a coverpoint or cross declared in ``dv/env/pdl_coverage.svh`` has no data,
-  or any of its bins was not hit.
+- a coverpoint or cross declared in ``dv/env/pdl_coverage.svh`` (frame
+  store) or ``dv/mc/env/pdl_mc_coverage.svh`` (engine) has no data, or any of
+  its bins was not hit.
 
 The report goes to the console and to ``build/cov/code.txt`` and
-``build/cov/covergroups.txt``. Every point that was not hit is listed in
-``build/cov/missed.txt`` with its source line.
+``build/cov/covergroups.txt``, and for the engine to the same files under
+``build/cov/mc``. Every point that was not hit is listed in ``missed.txt``
+beside them, with its source line. The engine's covergroup report lists every
+bin with its count.
 
 Results
 -------
@@ -131,13 +167,70 @@ of the coverage data, so it still counts as missed here. The second is listed
 in the known issues. The figures above predate the read ages and turns of the
 bank scheduler and have not been measured again since.
 
+The figures above are the frame store's. The engine's come from one run of
+``make -C dv/mc test`` (the engine's lists on the three builds and its two unit
+benches, all on coverage models, the last step of ``make test-mc``) followed by
+``make -f dv/cov.mk coverage-mc``. Every one of the 109 runs of the lists and
+the 37 runs of the unit benches passed. They were measured on the engine's
+RTL as committed before the latest changes to pdl_mc_band.sv, pdl_mc_filt.sv
+and pdl_mc_fetch_port.sv, and the rows of those three files have not been
+measured again since.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - pdl_mc.sv
+     - 12 of 12
+     - 2 of 2
+   * - pdl_mc_band.sv
+     - 80 of 82
+     - 64 of 66
+   * - pdl_mc_cmd.sv
+     - 52 of 54
+     - 45 of 47
+   * - pdl_mc_fetch.sv
+     - 56 of 56
+     - 20 of 20
+   * - pdl_mc_fetch_port.sv
+     - 9 of 9
+     - 24 of 24
+   * - pdl_mc_filt.sv
+     - 82 of 82
+     - 55 of 55
+   * - pdl_mc_out.sv
+     - 18 of 18
+     - 12 of 12
+   * - pdl_mc_regs.sv
+     - 61 of 61
+     - 57 of 57
+   * - pdl_mc_wp.sv
+     - 53 of 53
+     - 36 of 36
+   * - Engine
+     - 423 of 427 (99.1%), goal 90%
+     - 315 of 319 (98.7%), goal 90%
+
+All 412 bins of the engine's covergroups were hit, the rarest being the holds
+of ports 6 and 7 of the large build (3 each). The four missed points are the
+clamps to zero and to the plane's last sample in ``clamp`` (pdl_mc_cmd.sv) and
+``clamp_sample`` (pdl_mc_band.sv). Both arms end in ``return``, which
+Verilator does not count (see Lines and branches). The tests do run them. In
+a copy of the two files in which each arm assigns a result variable instead,
+the small build's ``mc_fractions`` list counts both arms of both functions,
+millions of times in ``mc_far_mv`` alone, and the scoreboard checks the
+clamped samples.
+
 Exclusions
 ----------
 
 We exclude only points that no input can reach. A point that is missed but
-reachable gets a test instead, in ``dv/tests/cov_tests.list``. The exclusions
-are kept in ``dv/cov_exclusions.tsv``, which the report reads, and are the
-rows below.
+reachable gets a test instead, in ``dv/tests/cov_tests.list`` (frame store) or
+a list of ``dv/mc/tests`` (engine). The exclusions are kept in
+``dv/cov_exclusions.tsv``, which the report reads, and are the rows below. Each
+row applies to the block that owns its file. The engine has no exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -194,9 +287,11 @@ other test.
 Cover points
 ------------
 
-The covergroups sample every top-level test, whatever it does, from the
-reference model's committed rows, the read ports and the lifecycle steps of
-the tests.
+The engine's covergroups and their bins are listed in the engine's test plan
+(Motion-compensation engine test plan, section Cover points). The frame
+store's are below. They sample every top-level test, whatever it does, from
+the reference model's committed rows, the read ports and the lifecycle steps
+of the tests.
 
 .. list-table::
    :header-rows: 1

@@ -32,18 +32,12 @@ Missed figures
      - The two filters (multipliers with per-job taps, eight taps in each of eight lanes in both stages) and the two bands (block rows in flops, window selection and edge clamping per segment) hold 76% of the cells. One synthesis of each build has been run and no reduction has been tried yet.
    * - CI time, about 30 minutes on 8 cores
      - over 45 minutes with the engine's tests, the run not timed to its end (``.ci/run``)
-     - The engine's lists, its tests on the frame store and two eqy proofs of mutant rows were added beside the frame store's runs. No list has been moved out of CI yet, and a 2-core machine has not been tried.
+     - The engine's lists, its tests on the frame store and two eqy proofs of mutant rows were added beside the frame store's runs. The nine lines marked long (30.6 of the 58 CPU-minutes of the frame store's top-level runs) now run in ``make test-long``. The new ``make ci`` has not been timed, and the prediction below leaves it over the aim, because most of what remains is model compilation.
 
 Failing tests
 -------------
 
-* ``life_meet_alloc`` on the small build (seed 5108) fails its own stimulus
-  check ("no read was taken in the clock of its slot's RELEASE") in the last
-  clean-clone ``.ci/run``, after the scheduler's read turns and the cache's
-  per-row data access changed the timing of reads. No sample or order check
-  failed. It passed before those changes, and it is marked ``known`` in
-  ``dv/tests/life_tests.list`` until its stimulus is made independent of the
-  timing. The large build's run passes.
+None of the listed tests fails.
 
 Mutants
 -------
@@ -148,15 +142,34 @@ Weaknesses
   contexts 2 and 3, which the two-context build does not have. None of these
   runs is in a CI list; the six tests of ``dv/gate/tests.list`` pass on that
   build's RTL and netlist.
-* CI time on a 2-core machine has not been measured. At the 152 CPU-minutes
-  of the last ``.ci/run`` it would need about 80 minutes, inside the two-hour
-  limit, if the stages keep both cores busy.
+* CI time on a 2-core machine has not been measured, and ``make ci`` has not
+  been timed since the long lines left it. We predict about 240 CPU-minutes
+  for it, from these parts:
+
+  - 152 for the frame store's stages in the last timed ``.ci/run``, before
+    the engine's tests joined, less 30.6 for the lines now marked long
+  - about 24 for ``make test-mc`` on plain models, of which the lists and
+    their three models took 15.8 (``make -C dv/mc test``)
+  - about 62 for ``make test-int``, whose small model took 14.5 to compile
+    and its five runs 1.2, the other builds estimated from the size of their
+    generated C++ and from their clock budgets
+  - about 30, estimated, for the engine's lint, elaboration, mutant rows and
+    eqy proofs
+
+  The coverage models that the engine's tests now build come on top. At the
+  use of cores in the last timed run (86%) this is about 34 minutes on 8
+  cores, and with both cores busy about 2 hours on two, at the limit. The
+  compilations are most of it (13.7 CPU-minutes for the small top-level
+  coverage model, about 25 for the large one and about 57 for the three
+  models of ``make test-int``), and the split does not move them.
 * CI time: the mutant rows whose fault changes the declarations of the
   top-level model (M09 and M11) miss the compiler cache and rebuild the whole
   small model, about 11 CPU-minutes each.
-* ``dv/scripts/run_times.tsv`` holds the run times of the small build's tests
-  only. The large build's tests are started by clock budget until ``make -f
-  dv/tb.mk top-times`` is run after a full ``make test``.
+* ``dv/scripts/run_times.tsv`` holds the large build's times from runs on a
+  machine with a load average of about 15 and most of the small build's from
+  an earlier run. Four small runs (``pwr_wake_reads``, ``rd_starve``,
+  ``wr_age_wake_chain`` and ``wr_rowstart_two_commits``) have no time and are
+  started by clock budget.
 * A packer output queue of 3 words passes the lint, elaboration checks and RTL
   tests of the reduced build but has not been synthesized. The reduced build
   uses 4.

@@ -462,6 +462,64 @@ lists are the groups in brackets in the table above (``dv/mc/tests/mc_<group>.li
      - 2280
      - not run
 
+Cover points
+------------
+
+The coverage models that ``make test-mc`` runs (see Code coverage) also build
+``pdl_mc_coverage``, a class of the environment that watches the command,
+output and read-port interfaces. It samples the command bins when a command's
+last beat is taken, so a bin counts only commands that the engine finished
+and the scoreboard checked. ``make coverage`` lists every bin with its count
+and fails on any bin with a count of zero. A bin that the lists do not reach
+gets a new line in a list, never a narrower bin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Covergroup
+     - Bins
+     - Sampled
+   * - ``cg_shape``
+     - Each of the 255 legal PU shapes: the 16 widths crossed with the 15
+       heights from 8 to 64 (``x_shape``), and the 15 widths from 8 with
+       height 4 (``x_flat_shape``).
+     - each legal command that finishes
+   * - ``cg_fraction``
+     - For L0 and for L1, the luma fraction of each vector component (zero,
+       quarter, half, three quarter) and the chroma fraction of each
+       component (zero and 1/8 to 7/8), each crossed with the list.
+     - each predicting list of a legal command that finishes
+   * - ``cg_weighting``
+     - Default uni, default bi, explicit uni and explicit bi.
+     - each legal command that finishes
+   * - ``cg_status``
+     - Done, read error and illegal command, from the last beat.
+     - every command that finishes
+   * - ``cg_read_error``
+     - An error block at the first, a middle or the last block read of a
+       plane's window, crossed with luma, Cb and Cr.
+     - each command that finishes with read-error status, once per plane and
+       position of its error blocks
+   * - ``cg_out_held``
+     - An output beat held by back-pressure for 1 to 15, 16 to 999, and 1,000
+       or more clocks.
+     - at the end of each run of held clocks
+   * - ``cg_port_hold``
+     - A request held for 100 clocks on each read port of the build.
+     - once per hold
+   * - ``cg_order``
+     - No command, some, and OrderDepth commands unfinished (the order queue
+       full).
+     - each change of the count
+
+A block's position is its place in the read order of its window, the raster
+of the clamped block range. The position of a window of one block counts as
+first. The classes look up error blocks in the model when a command is
+accepted, because every test places them before the commands that read them.
+A random stall of a port lasts far less than 100 clocks, so ``cg_port_hold``
+counts only the holds of the port model.
+
 Design review findings
 ----------------------
 

@@ -5,8 +5,8 @@ Every test checks itself against expected values that come from the reference
 model (``dv/env/pdl_ref_model.sv``) or from a model written for its unit
 testbench, never from the design. Tests run with assertions on, from random
 initial state, on the fixed seeds of their test list. ``make test`` runs the
-unit testbenches first and then every line of the top-level lists on both
-builds.
+unit testbenches and the top-level lists on both builds, except the lines
+marked long, which ``make test-long`` runs outside CI (see Long runs).
 
 Top-level tests
 ---------------
@@ -24,7 +24,9 @@ bank counts, and every slot is released until no bank is powered.
 Each line of a list gives the build, the test, the seed, the clock budget and
 the status. A budget overrun fails the test. A line whose status is ``known``
 runs but does not fail ``make test``. No line of the lists has that status
-now. One line is run with
+now. A line may end with the word ``long`` after its status, and then it runs
+in ``make test-long`` instead of ``make test``. A line without the word runs in
+CI, so a new line joins CI unless it is marked. One line is run with
 ``make -f dv/tb.mk top-run BUILD=<build> TEST=<test> SEED=<seed> BUDGET=<budget>``.
 
 Write path
@@ -348,7 +350,15 @@ These tests are in ``life_tests.list`` and run on both builds.
      - Two releases back to back finish in command order, whichever is
        slower.
    * - ``life_meet_release``
-     - Reads and a beat of a slot in the clock of its RELEASE.
+     - Reads and a beat of a slot in the clock of its RELEASE, in eight
+       rounds. The last row streams while every port reads the slot. Each
+       round, one port is left with 1 to 28 reads in flight and nothing
+       presented, and responses are held, so that the port must take a read
+       below the watermark in the clock it is offered. The RELEASE is
+       written with a read of the slot presented on that port in its access
+       phase, and the round fails unless the port takes the read at the edge
+       where the RELEASE takes effect. That read completes normally, and the
+       reads taken after it get error responses in order.
    * - ``life_meet_alloc``
      - A row start from six clocks before its ALLOC to the ALLOC's own clock,
        then the checks of ``life_meet_release``. A dropped beat is flagged,
@@ -381,6 +391,77 @@ run on the small build.
 The two tests of ``cov_tests.list``, ``cov_alloc_empty_pool`` and
 ``cov_release_some_reads``, reach coverage points that the other lists miss.
 They are described in Code coverage, Coverage tests.
+
+Long runs
+~~~~~~~~~
+
+The lines below are marked long, so ``make test-long`` runs them and CI does
+not. Each is the largest clock budget of its rule, and CI keeps a shorter line
+that checks the same rule, named in the last column. The times are those of
+one run on the coverage model, as ``make -f dv/tb.mk top-times`` records them
+in ``dv/scripts/run_times.tsv``. The large build's runs were timed on a shared
+machine whose load average was about 15, and the small build's run earlier.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 12 14 46
+
+   * - Test
+     - Build
+     - Clock budget
+     - CPU and wall seconds
+     - Same rule in CI
+   * - ``rd_trace_full``
+     - small
+     - 1,400,000
+     - 104.7 and 219.9
+     - ``rd_trace_smooth``, target 2 on the same trace at 640x360
+   * - ``rd_trace_full``
+     - large
+     - 1,800,000
+     - 396.9 and 629.1
+     - ``rd_trace_smooth`` on the large build
+   * - ``rd_trace_random``
+     - large
+     - 1,000,000
+     - 96.9 and 166.8
+     - ``rd_trace_random`` on the small build
+   * - ``rd_straddle``
+     - large
+     - 800,000
+     - 85.2 and 86.7
+     - ``rd_straddle`` on the small build, and ``wr_straddle`` across a page and a bank boundary of the large build
+   * - ``wr_full_size``
+     - large
+     - 2,000,000
+     - 208.6 and 334.4
+     - ``wr_ctu64_mixed`` and ``wr_partial_right`` at CTU 64, and ``wr_straddle`` over more than one bank, on the large build
+   * - ``wr_full_range``
+     - large
+     - 960,000
+     - 98.8 and 148.9
+     - ``wr_full_range`` on the small build, and full-range blocks of the large build in ``rd_full_range`` and ``rd_starve``
+   * - ``life_pool_empty``
+     - large
+     - 1,600,000
+     - 174.1 and 212.7
+     - ``life_pool_empty`` on the small build
+   * - ``pwr_wake_reads``
+     - large
+     - 1,000,000
+     - 530.2 and 838.0
+     - ``pwr_wake_reads`` on the small build
+   * - ``pwr_release_waiting``
+     - large
+     - 800,000
+     - 139.4 and 225.4
+     - ``pwr_release_waiting`` on the small build
+
+``make test-long`` also runs ``make test-int-target``, the engine's target 2
+on full-size pictures of both frame store builds, which was outside CI
+before. The engine's own lists have no long line. Their 109 runs take about 7
+CPU-minutes in all (``make -C dv/mc test``), the longest 24 seconds, so moving
+any of them would save little.
 
 Unit testbenches
 ----------------

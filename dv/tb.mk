@@ -6,6 +6,7 @@ TOP_BUILDS ?= small large
 TEST_LISTS ?= top_tests.list rd_tests.list pwr_tests.list life_tests.list cov_tests.list edge_tests.list
 COV_DATA  ?= $(ROOT)/build/cov
 RUN_TIMES ?= $(ROOT)/dv/scripts/run_times.tsv
+RUN_SET   ?= all
 OBJCACHE  ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
 
 # The build's file list when there is one, else every unit in rtl/
@@ -83,9 +84,10 @@ $(VTOP)/content/%/mandelbrot_10.yuv: $(ROOT)/dv/scripts/gen_content.sh
 # TEST LISTS
 # One make target per run of the lists, given longest first, so that the long runs start as
 # soon as their model is built. Each run writes its coverage data, and the report afterwards
-# gives the verdict.
-TOP_RUNS := $(shell $(ROOT)/dv/scripts/run_top_tests.sh order "$(TOP_BUILDS)" $(RUN_TIMES) \
-	$(addprefix $(ROOT)/dv/tests/,$(TEST_LISTS)))
+# gives the verdict. RUN_SET=ci leaves out the lines marked long, and RUN_SET=long runs only
+# those.
+TOP_RUNS := $(shell RUN_SET=$(RUN_SET) $(ROOT)/dv/scripts/run_top_tests.sh order "$(TOP_BUILDS)" \
+	$(RUN_TIMES) $(addprefix $(ROOT)/dv/tests/,$(TEST_LISTS)))
 TOP_RUN_TARGETS := $(addprefix top-list-run/,$(TOP_RUNS))
 run_build = $(firstword $(subst /, ,$(1)))
 
@@ -99,13 +101,16 @@ $(TOP_RUN_TARGETS): top-list-run/%: $$(VTOP)/$$(call run_build,$$*)/cov/Vpdl_tb 
 # lists was made here, because it reads the logs.
 top-test: $(TOP_RUN_TARGETS)
 	cat $(addprefix $(ROOT)/dv/tests/,$(TEST_LISTS)) > $(VTOP)/all_tests.list
-	$(ROOT)/dv/scripts/run_top_tests.sh report $(VTOP)/all_tests.list $(VTOP) "$(TOP_BUILDS)" \
-		$(words $(TOP_RUNS)) $(VTOP)/run_times.tsv
+	RUN_SET=$(RUN_SET) $(ROOT)/dv/scripts/run_top_tests.sh report $(VTOP)/all_tests.list $(VTOP) \
+		"$(TOP_BUILDS)" $(words $(TOP_RUNS)) $(VTOP)/run_times.tsv
 
-# Writes the CPU times of the last top-test, which order the runs of the next one
+# Writes the CPU times of the last top-test, which order the runs of the next one. Runs that
+# it did not make keep their earlier times.
 top-times: $(VTOP)/run_times.tsv
 	{ echo "# build test seed cpu_seconds wall_seconds, written by make -f dv/tb.mk top-times"; \
-		grep -v '^#' $< | sort; } > $(RUN_TIMES)
+		awk '!/^#/ && NF >= 5 { line[$$1 " " $$2] = $$0 } END { for (key in line) print line[key] }' \
+		$(RUN_TIMES) $< | sort; } > $(RUN_TIMES).new
+	mv $(RUN_TIMES).new $(RUN_TIMES)
 
 # One test: make -f dv/tb.mk top-run BUILD=small TEST=wr_errors SEED=1 BUDGET=100000
 top-run: $(VTOP)/$(BUILD)/Vpdl_tb $(VTOP)/content/$(BUILD)/mandelbrot_10.yuv

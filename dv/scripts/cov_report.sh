@@ -1,62 +1,112 @@
 #!/usr/bin/env bash
-# Usage: cov_report.sh ROOT COVERAGE_DIR
-# Merges the data files of the last make test, reports line and branch coverage of rtl/ and the
-# covergroup bins, and fails below the thresholds or on any missing or unreadable input.
+# Usage: cov_report.sh ROOT COVERAGE_DIR [rfc|mc]
+# Merges the data files of the last make test (rfc, the frame store) or make test-mc (mc, the
+# engine), reports line and branch coverage of that block's files in rtl/ and the covergroup
+# bins, and fails below the thresholds or on any missing or unreadable input.
 set -euo pipefail
 
-root=${1:?usage: cov_report.sh ROOT COVERAGE_DIR}
-cov=${2:?coverage folder}
+root=${1:?usage: cov_report.sh ROOT COVERAGE_DIR [rfc|mc]}
+data_dir=${2:?coverage folder}
+scope=${3:-rfc}
 exclusions=$root/dv/cov_exclusions.tsv
 line_target=90
 branch_target=90
 
 fail() {
-  echo "coverage: $*" >&2
+  echo "coverage ($scope): $*" >&2
   exit 1
 }
 
+case $scope in
+  rfc)
+    cov=$data_dir
+    covergroups=$root/dv/env/pdl_coverage.svh
+    summary_mode=points
+    ;;
+  mc)
+    cov=$data_dir/mc
+    covergroups=$root/dv/mc/env/pdl_mc_coverage.svh
+    summary_mode=bins
+    ;;
+  *) fail "unknown scope $scope" ;;
+esac
+
 command -v verilator_coverage >/dev/null || fail "verilator_coverage not found"
 [ -s "$exclusions" ] || fail "$exclusions missing or empty"
+mkdir -p "$cov"
 
 # EXPECTED DATA FILES
 expected=$cov/expected.list
 : >"$expected"
-lists() { grep -hv '^[[:space:]]*\(#\|$\)' "$@" || true; }
+lists() {
+  [ -s "$1" ] || fail "test list $1 missing or empty"
+  grep -hv '^[[:space:]]*\(#\|$\)' "$1" || true
+}
 
-for list in "$root"/dv/tests/*_tests.list; do
-  lists "$list" | while read -r build test seed _; do
-    echo "$cov/top/$build/$test.$seed.dat"
-  done
-done >>"$expected"
-lists "$root/dv/unit/rc/tests.list" | while read -r name build _; do
-  echo "$cov/rc/$name.$build.dat"
-done >>"$expected"
-lists "$root/dv/unit/loc/tests.list" | while read -r name _; do
-  echo "$cov/loc/$name.dat"
-done >>"$expected"
-printf '%s\n' "$cov/loc/rate.small.dat" "$cov/loc/rate.large.dat" >>"$expected"
-lists "$root/dv/unit/pack/tests.list" | while read -r build test seed _; do
-  echo "$cov/pack/$build-$test-$seed.dat"
-done >>"$expected"
-printf '%s\n' "$cov/regs/small.dat" "$cov/regs/large.dat" >>"$expected"
+# The lines of a top-level list that CI runs, those not marked long after the status
+ci_lines() {
+  [ -s "$1" ] || fail "test list $1 missing or empty"
+  awk '$1 ~ /^#/ || NF == 0 { next }
+    NF >= 6 && $6 != "long" { print "unknown mark " $6 " in " FILENAME > "/dev/stderr"; bad = 1 }
+    NF < 6 || $6 != "long"
+    END { exit bad }' "$1" || fail "unreadable line in $1"
+}
+
+if [ "$scope" = rfc ]; then
+  for list in "$root"/dv/tests/*_tests.list; do
+    ci_lines "$list" | while read -r build test seed _; do
+      echo "$cov/top/$build/$test.$seed.dat"
+    done
+  done >>"$expected"
+  lists "$root/dv/unit/rc/tests.list" | while read -r name build _; do
+    echo "$cov/rc/$name.$build.dat"
+  done >>"$expected"
+  lists "$root/dv/unit/loc/tests.list" | while read -r name _; do
+    echo "$cov/loc/$name.dat"
+  done >>"$expected"
+  printf '%s\n' "$cov/loc/rate.small.dat" "$cov/loc/rate.large.dat" >>"$expected"
+  lists "$root/dv/unit/pack/tests.list" | while read -r build test seed _; do
+    echo "$cov/pack/$build-$test-$seed.dat"
+  done >>"$expected"
+  printf '%s\n' "$cov/regs/small.dat" "$cov/regs/large.dat" >>"$expected"
+else
+  for list in "$root"/dv/mc/tests/*.list; do
+    ci_lines "$list" | while read -r build test seed _; do
+      echo "$cov/top/$build/$test.$seed.dat"
+    done
+  done >>"$expected"
+  lists "$root/dv/mc/unit/fetch/tests.list" | while read -r build mode seed _; do
+    echo "$cov/fetch/b$build.$mode.$seed.dat"
+  done >>"$expected"
+  # Named as dv/mc/Makefile names them, from the arguments of the line
+  lists "$root/dv/mc/unit/filt/tests.list" | while read -r build name args; do
+    echo "$cov/filt/$build.$name.$(echo $args | tr ' +=' '_..').dat"
+  done >>"$expected"
+fi
+[ -s "$expected" ] || fail "the test lists name no run"
 
 # A data file older than the RTL is stale and counts as missing
 newest=$(ls -t "$root"/rtl/*.sv | head -1)
 missing=0
 while read -r data; do
   if [ ! -s "$data" ]; then
-    echo "coverage: missing data file $data" >&2
+    echo "coverage ($scope): missing data file $data" >&2
     missing=$((missing + 1))
   elif [ "$data" -ot "$newest" ]; then
-    echo "coverage: data file $data is older than $newest" >&2
+    echo "coverage ($scope): data file $data is older than $newest" >&2
     missing=$((missing + 1))
   fi
 done <"$expected"
-[ "$missing" -eq 0 ] || fail "$missing of $(wc -l <"$expected") data files missing or stale (run make test)"
+run_target="make test"
+[ "$scope" = mc ] && run_target="make test-mc"
+[ "$missing" -eq 0 ] ||
+  fail "$missing of $(wc -l <"$expected") data files missing or stale (run $run_target)"
 
 # MERGE
 merged=$cov/merged.dat
-xargs verilator_coverage --write "$merged" <"$expected" >"$cov/merge.log" 2>&1 ||
+rm -f "$merged"
+mapfile -t data_files <"$expected"
+verilator_coverage --write "$merged" "${data_files[@]}" >"$cov/merge.log" 2>&1 ||
   fail "verilator_coverage --write failed (see $cov/merge.log)"
 [ -s "$merged" ] || fail "merged data file $merged is empty"
 
@@ -65,7 +115,7 @@ xargs verilator_coverage --write "$merged" <"$expected" >"$cov/merge.log" 2>&1 |
 # a module shares it, and it counts as hit when any of them hit it in any run. Lines come from the source-line sets of the line points, and a line is hit
 # when every line point that lists it was hit. Branches are the arm points.
 report=$cov/code.txt
-LC_ALL=C awk -F'\t' -v root="$root" -v line_target="$line_target" \
+LC_ALL=C awk -F'\t' -v root="$root" -v scope="$scope" -v line_target="$line_target" \
   -v branch_target="$branch_target" -v missed_file="$cov/missed.txt" '
   function field(key, name,    start, rest) {
     start = index(key, "\001" name "\002")
@@ -73,6 +123,11 @@ LC_ALL=C awk -F'\t' -v root="$root" -v line_target="$line_target" \
     rest = substr(key, start + length(name) + 2)
     sub(/\001.*/, "", rest)
     return rest
+  }
+  # The engine is rtl/pdl_mc.sv and rtl/pdl_mc_*.sv, and the frame store every other file
+  function in_scope(file,    engine) {
+    engine = file ~ /^rtl\/pdl_mc(_[a-z0-9_]+)?\.sv$/
+    return scope == "mc" ? engine : !engine
   }
   function source_line(file, line,    text, count, path) {
     path = root "/" file
@@ -90,6 +145,7 @@ LC_ALL=C awk -F'\t' -v root="$root" -v line_target="$line_target" \
     if (NF != 4 || $2 !~ /^(all|block|if|else|elsif|case|cond_then|cond_else)$/ || $4 == "") {
       print "coverage: unreadable exclusion line " FNR ": " $0 > "/dev/stderr"; bad++; next
     }
+    if (!in_scope($1)) next
     exclusion_count++
     ex_file[exclusion_count] = $1; ex_kind[exclusion_count] = $2; ex_text[exclusion_count] = $3
     next
@@ -107,7 +163,7 @@ LC_ALL=C awk -F'\t' -v root="$root" -v line_target="$line_target" \
     if (page !~ /^v_(line|branch)\//) { print "coverage: unknown point page " page > "/dev/stderr"; bad++; next }
     file = field(key, "f")
     if (file ~ /\/rtl\//) sub(/.*\/rtl\//, "rtl/", file)
-    if (file !~ /^rtl\//) { foreign++; next }
+    if (file !~ /^rtl\// || !in_scope(file)) { foreign++; next }
     kind = field(key, "o")
     line = field(key, "l")
     lines = field(key, "S")
@@ -124,7 +180,7 @@ LC_ALL=C awk -F'\t' -v root="$root" -v line_target="$line_target" \
   }
   { print "coverage: unparsed data line " NR ": " substr($0, 1, 60) > "/dev/stderr"; bad++ }
   END {
-    if (points == 0) { print "coverage: no line points of rtl/ in the merged data" > "/dev/stderr"; exit 1 }
+    if (points == 0) { print "coverage: no points of the block in rtl/ in the merged data" > "/dev/stderr"; exit 1 }
 
     # Exclusions: each names a file, a point kind (or all) and a text that must occur on
     # exactly one line of the file, and removes the points of that kind that start on the line
@@ -234,19 +290,21 @@ grep -q '^LINES ' "$report" && grep -q '^BRANCHES ' "$report" ||
 # COVERGROUPS
 # Every coverpoint and cross declared in the coverage class must appear in the data, with every
 # bin hit.
-"$root/dv/scripts/cov_summary.sh" "$merged" >"$cov/covergroups.txt" || fail "cov_summary.sh failed"
+"$root/dv/scripts/cov_summary.sh" "$merged" "$summary_mode" >"$cov/covergroups.txt" ||
+  fail "cov_summary.sh failed"
 cat "$cov/covergroups.txt"
+[ -s "$covergroups" ] || fail "$covergroups missing"
 declared=$(awk '
   /^[[:space:]]*covergroup / { group = $2; sub(/;.*/, "", group) }
   /^[[:space:]]*endgroup/ { group = "" }
   group != "" && match($0, /^[[:space:]]*[a-z_]+:[[:space:]]*(coverpoint|cross)/) {
     name = $1; sub(/:.*/, "", name); print group "." name
-  }' "$root/dv/env/pdl_coverage.svh")
-[ -n "$declared" ] || fail "no coverpoints found in pdl_coverage.svh"
+  }' "$covergroups")
+[ -n "$declared" ] || fail "no coverpoints found in $covergroups"
 absent=0
 for point in $declared; do
   grep -q "^$point " "$cov/covergroups.txt" || {
-    echo "coverage: coverpoint $point has no data" >&2
+    echo "coverage ($scope): coverpoint $point has no data" >&2
     absent=$((absent + 1))
   }
 done
@@ -256,12 +314,12 @@ read -r _ bins_hit _ bins_all _ <<<"$total"
 
 result=0
 if [ "$code_result" -eq 2 ]; then
-  echo "coverage: line or branch coverage below ${line_target}% (missed points in $cov/missed.txt)" >&2
+  echo "coverage ($scope): line or branch coverage below ${line_target}% (missed points in $cov/missed.txt)" >&2
   result=1
 fi
 if [ "$bins_hit" != "$bins_all" ]; then
-  echo "coverage: $((bins_all - bins_hit)) covergroup bins not hit" >&2
+  echo "coverage ($scope): $((bins_all - bins_hit)) covergroup bins not hit" >&2
   result=1
 fi
-[ "$result" -eq 0 ] && echo "coverage: PASSED"
+[ "$result" -eq 0 ] && echo "coverage ($scope): PASSED"
 exit "$result"

@@ -2,7 +2,34 @@
 # Usage: run_top_tests.sh order BUILDS TIMES LIST...
 #        run_top_tests.sh run VTOP BUILD TEST SEED BUDGET [COVERAGE_DIR]
 #        run_top_tests.sh report LIST VTOP BUILDS RUNS_MADE [TIMES_OUT]
+# RUN_SET=ci takes the lines without the word long after the status, RUN_SET=long only those,
+# and RUN_SET=all or no RUN_SET every line.
 set -uo pipefail
+
+run_set=${RUN_SET:-all}
+case $run_set in
+  ci | long | all) ;;
+  *)
+    echo "run_top_tests: RUN_SET must be ci, long or all, not $run_set" >&2
+    exit 1
+    ;;
+esac
+
+# A line of the lists, in the chosen builds and set. A sixth column other than long is an
+# error, so a mistyped mark cannot move a run.
+taken='
+  function taken(builds, set) {
+    if ($1 ~ /^#/ || NF < 4 || index(builds, " " $1 " ") == 0) return 0
+    if (NF >= 6 && $6 != "long") {
+      print "run_top_tests: " FILENAME ": unknown mark " $6 " of " $1 " " $2 > "/dev/stderr"
+      failed = 1
+      return 0
+    }
+    if (set == "ci") return $6 != "long"
+    if (set == "long") return $6 == "long"
+    return 1
+  }
+  END { if (failed) exit 1 }'
 
 # RUN ORDER
 # Prints build/test/seed/budget for every run of the lists on the chosen builds, the longest
@@ -11,16 +38,17 @@ set -uo pipefail
 order() {
   local builds=$1 times=$2
   shift 2
-  awk -v builds=" $builds " -v times="$times" '
+  local runs
+  runs=$(awk -v builds=" $builds " -v set="$run_set" -v times="$times" "$taken"'
     BEGIN {
       while ((getline line < times) > 0)
         if (line !~ /^#/ && split(line, field, " ") >= 4) seconds[field[1] " " field[2]] = field[4]
     }
-    $1 ~ /^#/ || NF < 4 || index(builds, " " $1 " ") == 0 { next }
-    {
+    taken(builds, set) {
       key = $1 " " $2
       print ((key in seconds) ? seconds[key] : 1e9 + $4), $1 "/" $2 "/" $3 "/" $4
-    }' "$@" | sort -k1,1gr -s | cut -d' ' -f2
+    }' "$@") || return 1
+  [ -z "$runs" ] || sort -k1,1gr -s <<<"$runs" | cut -d' ' -f2
 }
 
 # ONE RUN
@@ -50,10 +78,13 @@ run() {
 report() {
   local list=$1 vtop=$2 builds=$3 made=$4 times_out=${5:-}
   local runs failed=0 known=0 count=0 log result wall cpu user kernel
-  runs=$(awk -v builds=" $builds " \
-    '$1 !~ /^#/ && NF >= 4 && index(builds, " " $1 " ") { print $1, $2, $3, $4, $5 }' "$list")
-  if [ -z "$runs" ]; then
-    echo "run_top_tests: no test of builds '$builds' in $list" >&2
+  runs=$(awk -v builds=" $builds " -v set="$run_set" "$taken"'
+    taken(builds, set) { print $1, $2, $3, $4, $5 }' "$list") || return 1
+  if [ -z "$runs" ] && [ "$run_set" = long ] && [ "$made" = 0 ]; then
+    echo "top-level tests: no line of builds '$builds' is marked long"
+    return 0
+  elif [ -z "$runs" ]; then
+    echo "run_top_tests: no test of builds '$builds' and set $run_set in $list" >&2
     return 1
   fi
   [ -n "$times_out" ] && echo "# build test seed cpu_seconds wall_seconds" >"$times_out"

@@ -14,6 +14,9 @@ class pdl_mc_env;
   pdl_mc_cmd_driver  cmd;
   pdl_mc_out_monitor out;
   pdl_mc_cmd_gen     gen;
+`ifdef PDL_MC_COVERAGE
+  pdl_mc_coverage    coverage;
+`endif
 
   bit finished = 0;
 
@@ -33,6 +36,9 @@ class pdl_mc_env;
     cmd = new(vif, scoreboard);
     out = new(vif, scoreboard);
     gen = new(Cfg.MaxWidth, Cfg.MaxHeight);
+`ifdef PDL_MC_COVERAGE
+    coverage = new(vif, port_vif, model, scoreboard);
+`endif
   endfunction
 
   // CLOCK LOOP
@@ -41,6 +47,9 @@ class pdl_mc_env;
       @(negedge vif.clk_i);
       pdl_mc_log::cycle++;
       reads.step();
+`ifdef PDL_MC_COVERAGE
+      coverage.step();
+`endif
       if (vif.rst_n) begin
         cmd.step();
         out.step();

@@ -13,6 +13,9 @@ package pdl_mc_env_pkg;
   `include "pdl_mc_cmd_driver.svh"
   `include "pdl_mc_out_monitor.svh"
   `include "pdl_mc_cmd_gen.svh"
+`ifdef PDL_MC_COVERAGE
+  `include "pdl_mc_coverage.svh"
+`endif
   `include "pdl_mc_env.svh"
 
 endpackage

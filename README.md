@@ -111,8 +111,8 @@ make ci
 
 runs `lint` (Verilator -Wall and slang on both builds), `elab` (Yosys checks for
 latches, combinational loops, undriven and multiply driven nets), `test` (every
-unit testbench and the top-level test lists on both builds, on models built with
-line coverage), `coverage` (the 90% line and branch gate and the test plan's
+unit testbench and the top-level test lists on both builds, except the lines
+marked long, on models built with line coverage), `coverage` (the 90% line and branch gate and the test plan's
 cover points, from the data of those same runs), `mutants` (the mutant table)
 and `formal` (the SymbiYosys proofs and their simulation runs), and for the
 engine `test-mc` (its unit testbenches, the model's self-test and its test
@@ -121,6 +121,15 @@ frame store). `.ci/run`
 installs the packages the tests need (ffmpeg for the test content, ccache for
 the model builds) and calls `make ci`. Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys and eqy must be on the path.
+
+```
+make test-long
+```
+
+runs, outside CI, the lines of the test lists marked `long` and the engine's
+target 2 on full-size pictures (`test-int-target`). A long line is a large
+clock budget whose rule a shorter line of the same list checks in CI. The
+long lines and their reasons are listed in the test plan, under Long runs.
 
 All stages run under one make with one job server. The mutant runs and
 the proofs start beside the tests, each top-level test is a make target of its

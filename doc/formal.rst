@@ -5,10 +5,11 @@ We prove with SymbiYosys at small sizes what simulation misses most easily:
 ordering, nothing lost or duplicated, and progress within a bound. Yosys reads
 the RTL with ``read_slang`` and ``-D SYNTHESIS``, so the design's own
 assertions are left out, and every property is a clocked assertion of one
-expression over helper state in a harness. The read cache and bank scheduler
-harnesses also run in Verilator with random stimulus, where the same
-properties are checked as concurrent SVA and the environment rules are checked
-as assertions, so stimulus that breaks them fails the run. The power manager
+expression over helper state in a harness. The read cache, bank scheduler and
+motion-compensation engine harnesses also run in Verilator with random
+stimulus, where the same properties are checked as concurrent SVA and the
+environment rules are checked as assertions, so stimulus that breaks them
+fails the run. The power manager
 harness has no simulation run of its own, but the design's own assertions on
 the gating rule and the handshake run in every top-level test.
 
@@ -96,6 +97,42 @@ Results
      - smtbmc yices
      - k-induction, depth 26
      - proved
+   * - pdl_mc
+     - ``p_port_room``, ``p_rsp_taken``, ``p_consumed``, ``p_bi_paired`` with ``h_port``
+     - ``mc-prove_port``
+     - smtbmc yices
+     - k-induction, depth 3
+     - proved
+   * - pdl_mc
+     - ``p_last_once``, ``p_order_id`` with ``h_order``
+     - ``mc-prove_order``
+     - smtbmc yices
+     - k-induction, depth 3
+     - proved
+   * - pdl_mc
+     - every property and helper but progress
+     - ``mc-bmc``
+     - abc bmc3
+     - bounded, 20 steps
+     - no counterexample; no legal command reaches the output within 20 steps
+   * - pdl_mc
+     - as ``mc-bmc``
+     - ``mc-bmc_deep`` (open)
+     - abc bmc3
+     - bounded, 36 steps
+     - no counterexample, in 13 minutes
+   * - pdl_mc
+     - ``p_progress`` (8 x 8 picture), assuming the proved mc properties and helpers
+     - ``mc-progress`` (open)
+     - abc pdr
+     - unbounded
+     - undecided: stopped by its 20-minute limit at frame 20
+   * - pdl_mc
+     - ``p_progress``, as above
+     - ``mc-progress_kind`` (open)
+     - smtbmc yices
+     - k-induction, depth 12
+     - undecided: base case passed 12 steps, the induction step stopped by its 20-minute limit
 
 ``make formal`` took 6 minutes 44 seconds of wall time and 9.9 CPU-minutes,
 with two proofs at a time, on a machine with 8 cores whose load average fell
@@ -108,6 +145,9 @@ seconds of wall time on a machine whose load average was about 20 from other
 jobs, and every proof, cover step and simulation figure of the scheduler below
 is from that rerun. The power manager, the read cache and their harnesses
 have not changed since the full run.
+The engine's tasks were added after the full run and were timed alone, each
+with ``make -C formal mc-<task>`` and at most one other job of ours beside it,
+on the same machine with a load average of 12 to 17 from other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -124,6 +164,10 @@ have not changed since the full run.
      - 2 min 13 s, 3 min 7 s, 17 s (rerun)
    * - ``rc-sim``, ``bsch-sim``, ``bsch-sim-one`` (Verilator build)
      - 28 s; about 30 s each (rerun); a few seconds to run
+   * - ``mc-bmc``, ``mc-cover``, ``mc-prove_order``, ``mc-prove_port``
+     - 3 min 23 s, 2 min 32 s, 48 s, 40 s (each alone, not in a full run)
+   * - ``mc-sim`` (two Verilator builds)
+     - 4 min 52 s at one job, each run a few seconds
 
 Power manager
 -------------
@@ -444,3 +488,214 @@ not been run again since.
 The write bound does not cover a bank that is off while its write waits, which
 the environment rules out. The proof leaves out reset in mid-traffic
 (simulation only), more than one lookup bank, and the build sizes.
+
+Motion-compensation engine
+--------------------------
+
+The harness ``pdl_mc_formal`` instantiates the whole of pdl_mc, registers
+included, with its own configuration:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``pdl_mc_cfg_t``
+     - Harness
+     - Note
+   * - ``NumPorts``
+     - 2
+     - as in ``pdl_mc_dual``, one port per pipe
+   * - ``SampleW``
+     - 8
+     -
+   * - ``MaxWidth``, ``MaxHeight``
+     - 64
+     - 8 in the progress task and in the second simulation run
+   * - ``PortFifoDepth``
+     - 4
+     - below the specification's minimum of 32, so the answer credits and not the limit of 32 requests in flight bound each port
+   * - ``OutFifoDepth``
+     - 8
+     - the smallest the RTL accepts
+   * - ``OrderDepth``
+     - 2
+     - the smallest the RTL accepts
+   * - ``JobDepth``
+     - 3
+     - one command per job queue
+
+The band's row buffers, the filter's history and the queues inside the
+units keep their fixed sizes. Nothing is cut from the design. No property
+reads a sample, a weight, an offset or an error flag, so that logic lies
+outside the cone of every property, and we leave it to the tools to drop.
+
+The environment is free within these rules:
+
+- Commands are free, legal and illegal, with any id, position, size, vector,
+  weight and slot. The harness does not hold a refused command stable,
+  because the engine reads a command only in the clock it is accepted.
+- APB transfers are free, with a setup and an access phase each, so the
+  solver can enable and disable the engine and write any picture size from
+  8 x 8 to 64 x 64 while it is idle, as the registers allow.
+- Each port model counts its accepted and unanswered requests and answers
+  only while that count is not zero, with a free error flag. Answers are in
+  request order by construction, because no data is checked.
+- Request handshakes, answers and output handshakes are free in time, except
+  in the progress task (``MC_TIMED``). There a request is taken at the
+  latest 2 clocks after it is first offered, the oldest request of a port is
+  answered at the latest 3 clocks after it became the oldest, and a beat is
+  taken at the latest 2 clocks after it is first offered.
+- Reset is asserted in the first clock only.
+
+The harness keeps the accepted and unfinished commands in acceptance order
+with their id, size and legality. Legality is computed in the harness from
+the rules of the interface specification, section "Commands", with the
+picture size of the registers in the clock of acceptance. It also keeps the
+position of the next beat of the oldest command, as the specification's
+section "Output" orders the beats. The properties are:
+
+- ``p_last_once``: a beat is taken only while a command is unfinished, and the
+  oldest one is finished by its last beat. With progress this gives exactly
+  one last beat per accepted command.
+- ``p_order_id``: every beat carries the id of the oldest unfinished command.
+- ``p_order``: every beat is the next beat of the oldest command, with its
+  plane, row, column, count and ``last``, and an illegal command has exactly
+  one beat with count 0 and ``last`` set. This checks that beats leave in
+  command order and that the beats of a command are contiguous.
+- ``p_port_room``: on each port, the requests in flight (accepted less
+  answered) never exceed the free entries of the answer queue
+  (PortFifoDepth less the answers held in the RAM, the read under way and
+  the two prefetch registers).
+- ``p_rsp_taken``: every answer the port model gives is taken.
+- ``p_consumed``: per pipe, the answers taken less the blocks the band has
+  taken equal the answers held in the answer queue, so no answer is lost
+  between the port and the band.
+- ``p_drained``: while no command is unfinished, every port has no request
+  queued or in flight and its answer queue is empty, so every block answered
+  for a command was consumed by the band before its last beat left.
+- ``p_bi_paired`` and ``p_lockstep``: a bi-predicted prediction is taken at
+  the weighting unit on both pipes in the same clock or on neither, and the
+  two carry the same plane, row, column, count, ``last``, ``pu_last`` and
+  PU size.
+- ``p_progress`` (``MC_TIMED`` only): the oldest unfinished command is
+  finished within 128 clocks of becoming the oldest, on an 8 x 8 picture.
+
+Every property is written over harness state and signals of the engine's
+own units, and every one also runs as a concurrent assertion in the
+simulation run below. The RTL adds one unit invariant for the in-flight
+limit (``a_in_flight_room`` in pdl_mc_fetch_port), which runs in every
+engine test.
+
+The in-flight limit and the answer path are proved by k-induction of depth 3
+(``mc-prove_port``) with one helper per port (``h_port``): the port model's
+count equals the port's in-flight count, the port's credits, queued requests,
+requests in flight and held answers add up to PortFifoDepth, the prefetch
+registers and the read under way hold at most two answers, the request queue
+holds at most two requests, and nothing is in flight in the first clock after
+reset. ``p_bi_paired`` holds by construction of the weighting unit's ready
+terms and is proved in the same task.
+
+The order of the ids and the end of each command are proved by k-induction of
+depth 3 (``mc-prove_order``) with one helper (``h_order``). It ties the shadow
+commands, oldest first, to the order queue from its read pointer and then to
+stages 3, 2 and 1 of the command unit, each with its id, and ties the
+harness's legality to the order entry's source (no pipe for an illegal
+command) and to the legality flag of each stage. It also requires the shadow
+count to equal the unfinished count, and the order queue's pointers to agree
+with its count. The proof therefore also shows that the command unit decides
+legality as the specification says, for every command and for every picture
+size up to 64 x 64.
+
+``mc-bmc`` checks every property and helper but progress for 20 steps. The
+cover statements (``mc-cover``, btormc) show how far that reaches: an illegal
+command is answered with a second command unfinished at step 8, a port holds
+PortFifoDepth requests in flight and both bands take a block in one clock at
+step 15, and segments of a bi-predicted command are at both filters at step
+19. A luma job needs eight window rows at its filter before its first
+prediction, so by that reasoning, which no cover statement confirms, no legal
+command reaches the weighting unit or the output within 20 steps. Within the
+bound, ``p_order`` is therefore checked for illegal commands only, and
+``p_lockstep`` and ``p_drained`` for no legal command. For legal commands,
+these three are checked in simulation only.
+
+Progress is not proved. The bound of 128 clocks on an 8 x 8 picture is the
+longest wait seen in simulation (88 clocks) with a margin, not a derived
+figure. We made two attempts, both with the proved properties and helpers
+assumed. They are proved on the 64 x 64 configuration, where 8 x 8 is a
+picture size the registers accept although not their reset value, and
+without the time bounds, which only remove traces. The attempts were:
+
+- ``mc-progress``, abc pdr, stopped by its 20-minute limit at frame 20, on
+  an earlier revision of pdl_mc_band, before its last change;
+- ``mc-progress_kind``, k-induction of depth 12, whose base case passed 12
+  steps and whose induction step was stopped by its 20-minute limit.
+
+A bounded check cannot decide the property either, because a wait of 128
+clocks needs more than 128 steps. Progress is therefore checked in the
+simulation run only, where it holds at both picture sizes.
+
+``make -C formal mc-sim`` builds the harness with ``tb_pdl_mc_formal`` twice
+and runs each build for 200,000 clocks: at the 64 x 64 configuration with
+seed 7301 and a loose progress bound of 4,000 clocks, and at an 8 x 8 picture
+with seed 7302 and the progress bound of 128 clocks. The testbench sends
+legal commands of random size, position, vectors, weights and lists, and
+one command in ten breaks one legality rule. Vectors reach up to the picture
+size plus 16 samples, and one in eight anywhere in the 16-bit range. Ids
+count up, so every beat is checked against its own command. Requests,
+answers and output handshakes are random within the bounds of the progress
+task, with one mode that waits out every bound. Answers carry random samples
+and an error flag one time in 200. The picture size is written again about
+every 3,000 clocks once the engine is idle, and reset is applied in
+mid-traffic every 50,000 clocks. The design's own assertions run as well. A watchdog fails the run
+after 20,000 clocks without a beat while a command is unfinished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Commands (illegal)
+     - Bi-predicted
+     - Picture writes, resets
+     - Longest wait of the oldest command
+   * - 64 x 64, seed 7301
+     - 1,857 (184)
+     - 477
+     - 70, 4
+     - 1,248 clocks (bound 4,000)
+   * - 8 x 8, seed 7302
+     - 6,192 (637)
+     - 638
+     - 70, 4
+     - 88 clocks (bound 128)
+
+Every property, helper and environment rule held in both runs. The two
+builds take about 4 minutes each at one compile job, and each run a few
+seconds.
+
+We checked that the properties can fail with two deliberate test bugs, each
+applied to a copy of the RTL in the build folder, never in the product, and
+run with ``mc-bmc``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Caught by
+   * - A push takes no answer credit while the credit count is odd (pdl_mc_fetch_port)
+     - ``h_port`` at step 12, and ``p_port_room`` at step 16 with the helpers removed
+   * - The order entry takes the id of stage 2 instead of stage 3 (pdl_mc_cmd)
+     - ``h_order`` at step 8, and ``p_order`` at step 8 with the helpers removed
+
+Open points:
+
+- Progress is undecided (see above) and is checked in simulation only.
+- Beyond 20 steps, ``p_order`` for legal commands, ``p_lockstep`` and
+  ``p_drained`` are checked in simulation only. A longer bounded run,
+  ``mc-bmc_deep`` (abc bmc3, in ``make -C formal open``), found no
+  counterexample in 36 steps in 13 minutes, but no cover statement shows how
+  far legal commands get within those steps.
+- The harness has one port per pipe, so the walker's spread of blocks over
+  several ports of a pipe, and the limit of 32 requests in flight, are not in
+  the proofs. Both are in the engine's own tests.
+- The proofs leave out the sample values, weights, error flags and
+  statuses, reset in mid-traffic (simulation only), 10-bit content, and the
+  build sizes.

@@ -207,6 +207,9 @@ module pdl_mc_fetch_port
       + 32'(prefetch_count_q) == 32'(Depth));
   a_storage_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_taken |-> stored_q < CountW'(Depth));
+  a_in_flight_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(in_flight_q) + 32'(stored_q) + 32'(reading_q) + 32'(prefetch_count_q) <= 32'(Depth));
   a_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o);
   a_prefetch_bound :

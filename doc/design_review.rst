@@ -82,7 +82,7 @@ it.
      - All banks are owned and a beat of slot 4 waits for a bank. Software releases slot 4 to free banks, but the release waits for that beat, which waits for the release to return a bank. The single write port stays blocked.
      - high
      - A release discards the slot's accepted beats in the compressor and the packer and cancels a page take that waits for a bank, so the release never depends on the pool.
-     - top-level ``pwr_release_waiting`` on both builds (the stalled slot is released with every bank owned)
+     - top-level ``pwr_release_waiting`` on both builds, the large build's in ``make test-long`` (the stalled slot is released with every bank owned)
    * - DR14
      - A row start of slot 3 is in the compressor pipeline when slot 3 is released. Contexts are cleared first, then the beat arrives and opens a row in the released slot, so the context is left expecting a row nobody will finish.
      - high
@@ -157,7 +157,7 @@ it.
      - The wake threshold counts D = 16 words of run-ahead, the packer output queue and eight words of the scheduler. The scheduler's staging queue (4 words) and write pool (16 words) can hold 20 words for the bank being filled, so the packer can be 28 words ahead of it and reach the next bank 12 clocks earlier than the threshold allows for.
      - low
      - D is the largest number of words that can wait for one bank between the packer and the bank port, PackOutDepth + StageDepth + PoolDepth = 28. ``run_ahead_words`` in ``pdl_pkg`` computes it from the constants that ``pdl_rfc`` passes to ``pdl_bsch``, and the threshold and the configuration check share it. The reset values of WAKE_THRESHOLD do not change.
-     - top-level ``pwr_wake_reads`` on both builds (passes with D = 16 as well, see the known-issues list); the register bench's threshold and CFG_ERR checks at 191 wake settings
+     - top-level ``pwr_wake_reads`` on both builds, the large build's in ``make test-long`` (passes with D = 16 as well, see the known-issues list); the register bench's threshold and CFG_ERR checks at 191 wake settings
 
    * - DR29
      - In the large build the data SRAM address of a lookup bank passes a multiplexer selected by ``l3_hit_q`` (hit address or install address) and then fans out to 35 macros. It meets 3.0 ns by only +175.9 ps before placement, with no wire, so the wires to the macros may not fit after placement.

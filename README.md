@@ -146,14 +146,14 @@ the model's declarations.
 | Writer wake stalls over 16 pictures, 1920x1080, wake latency 4,096 | 0 | 0 | `make test` (`pwr_target1`) |
 | Bank-on cycles against ideal over the same sequence | within 5% | +0.95% | `make test` (`pwr_target1`) |
 | Bank word reads, cache disabled / enabled, smooth motion trace, 640x360 | at least 2 | 3.50 small, 3.77 large | `make test` (`rd_trace_smooth`) |
-| The same over CTU rows 1 to 4 of a 1920x1080 8-bit (small) and 3840x2160 10-bit (large) reference pair | at least 2 | 3.55 small, 3.68 large | `make test` (`rd_trace_full`) |
-| The same for independent random vectors, 640x360 | reported only | 1.82 small, 1.98 large | `make test` (`rd_trace_random`) |
+| The same over CTU rows 1 to 4 of a 1920x1080 8-bit (small) and 3840x2160 10-bit (large) reference pair | at least 2 | 3.55 small, 3.68 large | `make test-long` (`rd_trace_full`) |
+| The same for independent random vectors, 640x360 | reported only | 1.82 small, 1.98 large | `make test` (`rd_trace_random`, small), `make test-long` (large) |
 | Latency of a head hit, every port active | at most 8 clocks | 7 clocks | `make test` (`rd_hit_latency`, `rd_dr17`) |
 | Word reads of a bank written at the full write rate, acceptance at the bank scheduler to return | within the specification's read bound, 486 small, 814 large | 39 small, 47 large; the writes within 86 and 92 of the 182 allowed | `make test` (`rd_starve`) |
 | Lookups per clock, all hits, every port active, requests spread over the lookup banks | 2 small, 4 large | 2.000 small, 4.000 large | `make -C dv/unit/rc test` (`lookup_rate_hits`) |
 | The same with random blocks | 2 small, 4 large | 1.981 small, 3.946 large (missed) | `make -C dv/unit/rc test` (`lookup_rate_hits.random`) |
 | Lookups per clock at a 50% miss rate | 2 small, 4 large | 1.86 small, 3.75 large (missed) | `make -C dv/unit/rc test` (`lookup_rate`) |
-| Lookups per clock on the smooth trace, cache enabled | reported only | 640x360: 1.52 small, 2.96 large; full-size band: 1.55 small, 2.79 large | `make test` (`rd_trace_smooth`, `rd_trace_full`) |
+| Lookups per clock on the smooth trace, cache enabled | reported only | 640x360: 1.52 small, 2.96 large; full-size band: 1.55 small, 2.79 large | `make test` (`rd_trace_smooth`), `make test-long` (`rd_trace_full`) |
 | Write port rate, noisy testsrc2 640x368 | 1 beat per clock | 1.000 small; 0.908 large, which is what the banks allow for that 10-bit content | `make test` (`wr_rate`) |
 | Write port rate, full-range blocks | 1 beat per clock | 0.906 small, 0.731 large (banks allow 0.906 and 0.730) | `make test` (`wr_rate`) |
 | Line and branch coverage of `rtl/`, both builds, unit and top-level tests | at least 90% each | lines 1,196 of 1,196 (100%), branches 940 of 942 (99.8%), 5 exclusions; 99 of 99 cover-point bins | `make coverage` |

@@ -477,9 +477,12 @@ module pdl_mc_band
     for (genvar s = 0; s < BlockSide; s++) begin : g_sample_row
       assign read_enable[k][s] = bank_read && (read_q.sample_row == PhaseW'(s));
 
+      // On a register file, although each row is far below the flop limit,
+      // because the 20 rows of a band would otherwise be most of its flops
       pdl_ram_1r1w #(
           .Words(Words),
-          .Width($bits(quad_t))
+          .Width($bits(quad_t)),
+          .Macro(1'b1)
       ) u_samples (
           .clk_i  (clk_i),
           .we_i   (bank_write[k]),

@@ -2,6 +2,7 @@
 module pdl_ram_1r1w #(
     parameter  int unsigned Words = 32,
     parameter  int unsigned Width = 64,
+    parameter  bit          Macro = 1'b0,  // a macro at any size
     localparam int unsigned AddrW = (Words > 1) ? $clog2(Words) : 1
 ) (
     input  logic             clk_i,
@@ -15,7 +16,7 @@ module pdl_ram_1r1w #(
 
 `ifdef PDL_ASAP7_MACROS
   localparam int unsigned FlopBits = 4096;  // largest array kept in flops
-  localparam bit UseMacro = (Words * Width > FlopBits);
+  localparam bit UseMacro = Macro || (Words * Width > FlopBits);
 `else
   localparam bit UseMacro = 1'b0;
 `endif

@@ -8,3 +8,5 @@ lint_off -rule SYNCASYNCNET
 lint_off -rule SYMRSVDWORD -file "*/pdl_mc_pkg.sv" -match "*explicit*"
 // The engine's package constants serve every build, so each build leaves some unread.
 lint_off -rule UNUSEDPARAM -file "*/pdl_mc_pkg.sv"
+// The RAM wrapper's Macro parameter picks the ASAP7 mapping, which only the synthesis define compiles.
+lint_off -rule UNUSEDPARAM -file "*/pdl_ram_1r1w.sv" -match "*'Macro'*"

@@ -2,6 +2,7 @@
 module pdl_ram_1r1w_check #(
     parameter  int unsigned Words = 32,
     parameter  int unsigned Width = 64,
+    parameter  bit          Macro = 1'b0,
     parameter  int unsigned Ops   = 20000,
     localparam int unsigned AddrW = (Words > 1) ? $clog2(Words) : 1
 ) (
@@ -23,7 +24,8 @@ module pdl_ram_1r1w_check #(
 
   pdl_ram_1r1w #(
       .Words(Words),
-      .Width(Width)
+      .Width(Width),
+      .Macro(Macro)
   ) u_dut (
       .clk_i  (clk_i),
       .we_i   (we),

@@ -1,7 +1,7 @@
 // Checks the RAM wrapper shapes of both builds, with or without macro mapping.
 module pdl_ram_check_tb;
 
-  localparam int unsigned NumChecks = 8;
+  localparam int unsigned NumChecks = 9;
 
   logic                 clk;
   logic [NumChecks-1:0] done;
@@ -85,6 +85,17 @@ module pdl_ram_check_tb;
       .clk_i   (clk),
       .done_o  (done[7]),
       .errors_o(errors[7])
+  );
+
+  // ENGINE BAND ROW, ON A MACRO BELOW THE FLOP LIMIT
+  pdl_ram_1r1w_check #(
+      .Words(12),
+      .Width(40),
+      .Macro(1'b1)
+  ) u_band_row (
+      .clk_i   (clk),
+      .done_o  (done[8]),
+      .errors_o(errors[8])
   );
 
   initial begin

@@ -9,7 +9,7 @@ we run the gate-level checks on a reduced build of the whole block,
 on their own, and all three pass. ``pdl_loc_lane`` is run with constraints of
 its own (see Units).
 
-``make pnr`` runs three steps:
+``make pnr`` runs three steps for the frame store:
 
 - ``syn/pnr.sh <unit>`` runs the stock OpenROAD flow on ASAP7 to the final
   report with ``syn/config_<unit>.mk`` (on top of ``syn/config_common.mk``)
@@ -559,3 +559,237 @@ reduced build. Verilator keeps its 5.4 GB while the C++ compiles, so the
 machine needs about 6 GB free for a run that builds the model. The earlier
 attempt, which flattened the netlist of 364,503 cells into generic gates
 with Yosys, passed 7 GB before Verilator had read it and was stopped.
+
+The engine
+----------
+
+The small build of the engine (``pdl_mc_small``) synthesizes to 504,890
+cells (``make synth-mc``), far more than the flow can take on our machines,
+so it is laid out unit by unit like the frame store. ``make pnr`` runs its
+units after the frame store's steps, with ``syn/pnr.sh mc_<unit>`` for
+``mc_cmd``, ``mc_fetch``, ``mc_band``, ``mc_filt``, ``mc_wp``, ``mc_out`` and
+``mc_regs``, and then synthesizes the whole engine and runs its gate-level
+checks (``syn/synth.sh mc_small`` and ``dv/gate/run_mc.sh``).
+
+One config serves every unit. For a name that starts with ``mc_`` and has no
+config of its own, ``syn/pnr.sh`` uses ``syn/config_mc_unit.mk`` and passes
+the rest of the name in ``PDL_MC_UNIT``. The config lays out the top
+``pdl_mc_<unit>_small``. The parameter defaults of every engine unit are
+those of the large build (``McCfgLarge``), so each top sets ``McCfgSmall`` on
+its unit as ``pdl_mc_small`` does. ``pdl_mc_out_small`` also gives the output
+unit the 8-bit beat (``pdl_mc_beat8_t``). The engine has one fetch unit, band
+and filter per pipe, and a fetch unit serves two of the four read ports. The
+tops are in no file list.
+
+The settings are those of ``pdl_loc_lane``: the unit constraints
+(``syn/constraint_unit.sdc``) at 3.0 ns, hold repaired to 20 ps, and the
+sign-off figures of ``syn/pnr_corners.tcl``. The config lists the engine's
+register-file macros, as ``syn/config_mc_small.mk`` does. The fetch unit (six
+``fakeregfile_64x64`` for the answer queues of its two ports), the filter and
+the band use them, and the other units have no RAM.
+
+The units, with their cells in the synthesis of the whole engine, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Command
+     - Laid out
+   * - ``pdl_mc_cmd``
+     - 21,088
+     - ``syn/pnr.sh mc_cmd``
+     - yes
+   * - ``pdl_mc_fetch`` (one of two)
+     - 10,884
+     - ``syn/pnr.sh mc_fetch``
+     - started, no result yet
+   * - ``pdl_mc_band`` (one of two)
+     - 75,501
+     - ``syn/pnr.sh mc_band``
+     - no, being changed, and over 60,000 cells
+   * - ``pdl_mc_filt`` (one of two)
+     - 116,983
+     - ``syn/pnr.sh mc_filt``
+     - no, being changed, and over 60,000 cells
+   * - ``pdl_mc_wp``
+     - 59,349
+     - ``syn/pnr.sh mc_wp``
+     - no, needs about 18 GB
+   * - ``pdl_mc_out``
+     - 15,957
+     - ``syn/pnr.sh mc_out``
+     - yes
+   * - ``pdl_mc_regs``
+     - 1,558
+     - ``syn/pnr.sh mc_regs``
+     - yes
+
+The band and the filter are being changed, so a layout of the current RTL
+would not stand, and at the sizes above each is over the 60,000 cells the
+flow can take on our machines. The weighting unit was not run because the
+machine was shared with two other layouts and could not spare its memory.
+
+Engine results
+--------------
+
+Each column comes from one run of ``syn/pnr.sh mc_<unit>`` with
+``NUM_CORES=2``, on the RTL as it stood before the band and filter changes,
+on a machine shared with two other layouts (a load of 9 to 18 on 8 cores).
+The figures are read as for the frame store's units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Pass criterion
+     - ``pdl_mc_cmd``
+     - ``pdl_mc_out``
+     - ``pdl_mc_regs``
+   * - Command
+     -
+     - ``syn/pnr.sh mc_cmd``
+     - ``syn/pnr.sh mc_out``
+     - ``syn/pnr.sh mc_regs``
+   * - Cells after synthesis
+     -
+     - 21,003
+     - 14,975
+     - 1,574
+   * - Standard cells after layout
+     -
+     - 22,021
+     - 13,243
+     - 2,096
+   * - Utilization
+     -
+     - 41.2 %
+     - 40.5 %
+     - 45.7 %
+   * - Signal nets without a wire
+     - none
+     - 0 of 21,030
+     - 0 of 12,479
+     - 0 of 1,994
+   * - Detailed router violations
+     - none
+     - 0
+     - 0
+     - 0
+   * - Setup, slow corner (WNS, TNS)
+     - no negative slack
+     - +1,349.5 ps, 0 ps
+     - +1,241.1 ps, 0 ps
+     - +1,072.5 ps, 0 ps
+   * - Hold, slow corner (WNS, TNS)
+     - no negative slack
+     - +79.0 ps, 0 ps
+     - +50.0 ps, 0 ps
+     - +69.1 ps, 0 ps
+   * - Setup, fast corner (WNS, TNS)
+     - no negative slack
+     - +1,690.7 ps, 0 ps
+     - +1,553.9 ps, 0 ps
+     - +1,480.9 ps, 0 ps
+   * - Hold, fast corner (WNS, TNS)
+     - no negative slack
+     - +46.1 ps, 0 ps
+     - +48.4 ps, 0 ps
+     - +37.1 ps, 0 ps
+   * - Run time
+     -
+     - 144 min
+     - 104 min
+     - 13 min
+   * - Peak memory
+     -
+     - 6.8 GB
+     - 4.9 GB
+     - 1.4 GB
+   * - Result
+     -
+     - pass
+     - pass
+     - pass
+
+The cell counts after synthesis differ a little from those of the whole
+engine, because each unit is synthesized alone with its own ports. Hold
+repair found no violation in clock tree synthesis or after global routing in
+any of the three runs, so none of them has a hold buffer. The peak memory is
+that of detailed routing.
+
+``pdl_mc_cmd`` passes. Its worst setup path runs from the read pointer of
+pipe 0's job queue to ``job_o``. Its worst hold path is at the fast corner,
+from the second command stage (``cmd2_q``) into the third job stage
+(``jobs3_q``). The run spent 20 minutes in global routing and 110 minutes in
+detailed routing, which left 3,607, 259, 70, 5 and 5 violations after its
+first five passes and none after the sixth.
+
+``pdl_mc_out`` passes. Its worst setup path runs from ``order_i`` to
+``out_o``, inside the 600 ps budgets at both ends. Its worst hold path is at
+the fast corner, on the error flag of the output unit (``err_seen_q``). The
+run spent 20 minutes in global routing and 71 minutes in detailed routing,
+which left 1,786, 161, 27 and 1 violations after its first four passes and
+none after the fifth.
+
+``pdl_mc_regs`` passes. Its worst setup path runs from ``paddr_i`` through
+the read multiplexer to ``prdata_o``, inside the 600 ps budgets at both ends.
+Its worst hold path is at the fast corner, on an interrupt status bit
+(``irq_status_q``). Detailed routing took 8 minutes and left 311, 9 and 7
+violations after its first three passes and none after the fourth.
+
+Engine gate-level checks
+------------------------
+
+``dv/gate/run_mc.sh`` takes the netlist of ``syn/synth.sh mc_small``
+(``1_2_yosys.v``) and runs the same two checks as ``dv/gate/run.sh``.
+
+Reset from X
+  ``dv/gate/pdl_gate_mc_reset_tb.sv`` runs the netlist in Icarus with the
+  ASAP7 RVT cell models and the macro models. Every flop starts at X,
+  ``rst_ni`` starts at X and is then held low for 8 clocks, every data input
+  stays X, every valid and select stays low, and the read ports and the
+  output are always ready. Up to the first edge after reset, every port must
+  be closed. From then on, for 400 clocks and through the APB accesses below,
+  every control output must be 0 or 1 at every clock: ``cmd_ready_o``,
+  ``rd_req_valid_o``, ``rd_rsp_ready_o``, ``out_valid_o``, ``pready_o``,
+  ``pslverr_o`` and ``irq_o``. ``pready_o`` must stay high and, while no
+  command has been given, no read request or beat may be sent. Reads of ID,
+  CONFIG, CTRL, STATUS, BIT_DEPTH, PIC_WIDTH and PIC_HEIGHT must return their
+  reset values for the small build (``CONFIG`` 0x0000_0004, 1920 by 1088),
+  and ``cmd_ready_o`` must rise within 16 clocks of a write that sets
+  CTRL.ENABLE.
+
+Top-level test
+  The engine testbench (``dv/mc``) is built on the netlist with the cell
+  models written by Yosys from the Liberty files, as for the frame store.
+  Its files and Verilator options are read from ``dv/mc/Makefile``, and the
+  netlist takes the place of ``rtl/pdl_mc_small.f``. It runs the tests in
+  ``dv/gate/mc_tests.list`` (``mc_smoke``, seed 2101) with its own reference
+  model and checks.
+
+We ran the reset check of ``dv/gate/run_mc.sh`` (its Icarus step, with the
+same commands) on the netlist of ``syn/synth.sh mc_small``, run on the RTL as
+it stood before the band and filter changes (504,890 cells). The top-level
+test has not been run on a netlist. Its Verilator model took 5.4 GB for the
+225,011 cells of the frame store's reduced build, and this netlist is more
+than twice that size, more than the machine could spare beside the layouts.
+Its steps were tried with the RTL of the small build in place of the netlist,
+where ``mc_smoke`` passes in 199 clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Time
+     - Peak memory
+   * - Reset from X in Icarus
+     - pass, 3,150 checks over 451 clocks, all seven register reads correct
+     - 83 s to compile, 136 s to run
+     - 5.5 GB
+   * - ``mc_smoke`` (seed 2101) on the netlist
+     - not run
+     -
+     -

@@ -6,7 +6,7 @@ include $(dir $(DESIGN_CONFIG))config_common.mk
 # table reads in flight), and it has no RAM.
 PDL_MACROS                 =
 
-# Minimum input delays from the unit's own clock tree. The flow reads the
+# Port delays from the unit's own clock tree. The flow reads the
 # synthesis clock period from the SDC file it is given, which here only
 # sources the block's constraints.
 export SDC_FILE            = $(PDL_ROOT)/syn/constraint_unit.sdc

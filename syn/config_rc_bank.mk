@@ -5,7 +5,7 @@ include $(dir $(DESIGN_CONFIG))config_common.mk
 # One lookup bank of the large build, with its 35 data and 16 tag macros
 PDL_MACROS                 = fakeram7_256x32 fakeregfile_128x64
 
-# Minimum input delays from the unit's own clock tree. The flow reads the
+# Port delays from the unit's own clock tree. The flow reads the
 # synthesis clock period from the SDC file it is given, which here only
 # sources the block's constraints.
 export SDC_FILE            = $(PDL_ROOT)/syn/constraint_unit.sdc

@@ -2,11 +2,15 @@
 # Lays out one unit in the OpenROAD flow and reads its sign-off figures.
 set -euo pipefail
 
-unit=${1:?usage: syn/pnr.sh UNIT (syn/config_UNIT.mk)}
+unit=${1:?usage: syn/pnr.sh UNIT (syn/config_UNIT.mk) or mc_UNIT (syn/config_mc_unit.mk)}
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 work=$root/build/pnr/$unit
 config=$root/syn/config_$unit.mk
+if [[ $unit == mc_* && ! -f $config ]]; then
+  config=$root/syn/config_mc_unit.mk
+  export PDL_MC_UNIT=${unit#mc_}
+fi
 flow=(make -C "$work" -f "$flow_home/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work"
   NUM_CORES="${NUM_CORES:-4}")
 

@@ -1,0 +1,23 @@
+# PDL_MC_UNIT names the unit (cmd, fetch, band, filt, wp, out or regs)
+ifndef PDL_MC_UNIT
+$(error PDL_MC_UNIT is not set, run syn/pnr.sh mc_<unit>)
+endif
+
+export DESIGN_NAME = pdl_mc_$(PDL_MC_UNIT)_small
+
+include $(dir $(DESIGN_CONFIG))config_common.mk
+
+# Register files of the engine, as for the whole small build
+PDL_MACROS                 = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+# Port delays from the unit's own clock tree. The flow reads the
+# synthesis clock period from the SDC file it is given, which here only
+# sources the block's constraints.
+export SDC_FILE            = $(PDL_ROOT)/syn/constraint_unit.sdc
+export ABC_CLOCK_PERIOD_IN_PS := $(shell sed -n 's/^set clk_period //p' $(PDL_ROOT)/syn/constraint.sdc)
+
+export POST_FINAL_REPORT_TCL = $(PDL_ROOT)/syn/pnr_corners.tcl
+
+# Hold is repaired to 20 ps above zero, because the repair sees estimated
+# wires and the routed parasitics of the final report can differ a little.
+export HOLD_SLACK_MARGIN   = 20

@@ -44,20 +44,21 @@ Mutants
 
 ``make mutants`` runs the rows of every unit in ``mutants/ci_units``: the
 eight units of the frame store (M01 to M30) and the seven units of the
-motion-compensation engine (M31 to M44). In the last run of the frame store's
+motion-compensation engine (M31 to M60). In the last run of the frame store's
 rows 26 were killed, M05 and M12 survived and are waived as equivalent, each
 with its argument in ``mutants/waived``, and M01 and M03 are gone. Of the
-engine's rows 12 were killed by the engine's tests, and M36 (pdl_mc_band) and
-M39 (pdl_mc_wp) survived and are proved equivalent by eqy (``mutants/run.sh
-mc_band`` and ``mutants/run.sh mc_wp``).
+engine's 30 rows 24 were killed by the engine's tests, M37 is gone, and M36,
+M39, M49, M50 and M58 survived their tests and are proved equivalent by eqy
+(``mutants/run.sh mc_cmd mc_fetch mc_band mc_filt mc_wp mc_out mc_regs``).
 
-* The table has four waived rows (M05, M12, M36 and M39), and the mutant rule
-  allows two. M36 changes a reset value that no later state can show, and M39
-  saturates a value equal to the limit to that same value, so no test can
-  catch either.
+* The table has two waived rows (M05 and M12), which the mutant rule allows.
+  The five rows proved by eqy are not waived, and a run fails if one of their
+  proofs does not pass.
 * M01 and M03 (pdl_cmp) name lines of the compressor's busy report to the
   packer, which was removed because the compressor discards a beat of a
   released slot in the next clock and the release never waited on the report.
+  M37 (pdl_mc_filt) names the filter's input skid register, which was removed
+  when the filter's stalls moved to a spare output register.
 * M05 (pdl_pack) and M12 (pdl_bsch) stay waived by argument. eqy could not
   prove them: it proves one partition at a time with every matched net free,
   and both mutants are hidden only by an invariant that holds from reset. A

@@ -66,8 +66,10 @@ the engine's test lists.
 The table keeps a line without its indent, and the text can also be part of
 another line. `draw.sh` checked that the drawn line, indent included, was
 unique, so the occurrence column says which of the lines holding the text was
-drawn. Every row is `1/1` except M15. Its text `if (pick_first && (first_slot
-== SlotW'(s))) begin` is held by two lines of `rtl/pdl_pwr.sv`, in the drawing
+drawn. Every row is `1/1` except M15 and M43. The text of M43, `if (!rst_ni)
+begin`, opens each of the six reset branches of `rtl/pdl_mc_regs.sv`, and the
+row names the sixth. The text of M15, `if (pick_first && (first_slot
+== SlotW'(s))) begin`, is held by two lines of `rtl/pdl_pwr.sv`, in the drawing
 commit as now: the chain install of the first bank, which begins with that
 text, and the `end else if` that clears `need_first_q`. The row is the first
 of the two, because only that line carries the text after its indent. If the
@@ -117,15 +119,23 @@ M01 and M03 were drawn in the compressor's report of slots with beats in its
 pipeline (`slot_busy_o`). The report was removed from `pdl_cmp` and `pdl_pack`,
 because a beat of a slot that leaves ALLOCATED is discarded in the compressor
 in the next clock, before the release sequence first asks the packer whether
-the slot is idle. Both rows stay in the table and `run.sh` reports them as
-GONE.
+the slot is idle.
+
+M37 was drawn in the filter's input skid register (`if (advance &&
+src_valid) begin`). The register was removed when the filter's stalls were
+moved to a spare output register, and stage A now loads straight from the
+segment input.
+
+The three rows stay in the table and `run.sh` reports them as GONE.
 
 ## Waivers and proofs
 
 `waived` lists the rows that survive because no stimulus can show the fault,
-each with its reason. The mutant rule allows two waived rows, and the table
-holds four (M05, M12, M36 and M39), so the rule is not met. M36 and M39 are
-proved equivalent by eqy, and M05 and M12 rest on their written arguments.
+each with its written reason. They are M05 and M12, both in the frame store,
+and the mutant rule allows two. None of the engine's rows is waived. A row that
+survives its test and is proved equivalent by eqy (M36, M39, M49, M50 and
+M58) is not listed in `waived`, because `run.sh` takes its verdict from the
+proof alone and fails the run if the proof does not pass.
 
 eqy was tried on the pattern of M05 and M12 and does not apply to them. It
 proves equivalence partition by partition between matched nets, and a matched
@@ -150,20 +160,38 @@ a free input of the partition that reads `started_q`. `eqy/M36.eqy` therefore
 leaves `started_q`, `can_fill` and `held_q` unmatched, so the partitions of
 `take`, `row_done` and `blocks_here` carry the fill state from reset. The SAT
 strategy leaves those three undecided and abc pdr proves them. The bits of
-each net are joined into one partition, which keeps the row buffers at one
-partition per row (93 partitions in all).
+each net are joined into one partition. Since the band keeps its block rows in
+the RAM wrappers, the proof reads `pdl_ram_1r1w.sv` too and has 267
+partitions.
 
-Both proofs use the default configuration of the unit (`McCfgLarge`, which
-has both bit depths). The faulted lines do not depend on the configuration.
+M49 and M50 move a clamp boundary of `pdl_mc_band` onto a value that both
+branches map to the same result. In M49 a window origin equal to the plane's
+last row gives that row as the first fetched row in either branch, because the
+origin (16 bits) is wider than the row index (12 bits). In M50 a segment base
+of exactly -15 gives a left padding of 15 samples in either branch. Both are
+combinational, so `eqy/M49.eqy` and `eqy/M50.eqy` match every net, join the
+bits of each net and use the SAT strategy.
+
+M58 sets the lint sink `unused_bits` of `pdl_mc_out` to one on builds whose
+output samples are as wide as the engine's (10 bits), where the sink is read
+by nothing. A proof that matches `unused_bits` itself fails on that net, so
+`eqy/M58.eqy` leaves it unmatched, joins the bits of each net (the output
+queues otherwise give 4,132 partitions) and proves every net that reaches an
+output with the SAT strategy.
+
+Every proof uses the default configuration of its unit (`McCfgLarge`, which
+has both bit depths), so M58's line is the one that configuration elaborates.
+The other faulted lines do not depend on the configuration.
 
 ## Results of the engine's rows
 
-`JOBS=3 mutants/run.sh mc_cmd mc_fetch mc_band mc_filt mc_wp mc_out mc_regs`
-passed every base test and killed 12 of the 14 rows with the test in their
-row. M36 and M39 survived their tests (`mc_reset` and `mc_extreme`), and
-their proofs passed in `mutants/run.sh mc_band` and `mutants/run.sh mc_wp`.
-After the engine's testbench began to compile the register header check,
-`mutants/run.sh mc_regs` killed M43 and M44 again.
+`JOBS=2 mutants/run.sh mc_cmd mc_fetch mc_band mc_filt mc_wp mc_out mc_regs`
+ran the 30 engine rows (M31 to M60) with the test in each row. Every base test
+passed, 24 rows were killed, M37 is gone, and M36 and M39 were proved
+equivalent. M49, M50 and M58 survived their tests, as their faults cannot
+change any output, and the run failed on them. After their proofs were added,
+`JOBS=2 mutants/run.sh mc_band mc_out` proved all three equivalent, killed the
+other rows of the two units again and passed.
 
 | Row | Unit | Verdict | Caught by |
 |---|---|---|---|
@@ -171,9 +199,9 @@ After the engine's testbench began to compile the register header check,
 | M32 | mc_cmd | KILLED | scoreboard, luma beats of half width |
 | M33 | mc_fetch | KILLED | assertion `a_storage_room` |
 | M34 | mc_fetch | KILLED | assertion `a_rsp_ready` |
-| M35 | mc_band | KILLED | assertion `a_job_raster` |
+| M35 | mc_band | KILLED | assertion `a_job_raster` of the filter |
 | M36 | mc_band | EQUIVALENT | eqy (SAT and abc pdr) |
-| M37 | mc_filt | KILLED | assertion `a_beat_order` |
+| M37 | mc_filt | GONE | |
 | M38 | mc_filt | KILLED | scoreboard |
 | M39 | mc_wp | EQUIVALENT | eqy (SAT) |
 | M40 | mc_wp | KILLED | scoreboard, 8-bit beats on the large build |
@@ -181,3 +209,19 @@ After the engine's testbench began to compile the register header check,
 | M42 | mc_out | KILLED | scoreboard |
 | M43 | mc_regs | KILLED | counter read back as zero |
 | M44 | mc_regs | KILLED | `STATUS.IDLE` read back inverted |
+| M45 | mc_cmd | KILLED | assertion `a_no_underflow` of a job queue |
+| M46 | mc_cmd | KILLED | read port model, block outside the plane |
+| M47 | mc_fetch | KILLED | scoreboard, samples of good answers dropped |
+| M48 | mc_fetch | KILLED | assertion `a_walk_in_range` |
+| M49 | mc_band | EQUIVALENT | survived mc_far_mv, eqy (SAT) |
+| M50 | mc_band | EQUIVALENT | survived mc_far_mv, eqy (SAT) |
+| M51 | mc_band | KILLED | scoreboard |
+| M52 | mc_filt | KILLED | assertion `a_history_one_job` |
+| M53 | mc_filt | KILLED | assertion `a_beat_order` |
+| M54 | mc_filt | KILLED | scoreboard |
+| M55 | mc_wp | KILLED | assertion `a_beat_order` |
+| M56 | mc_wp | KILLED | scoreboard |
+| M57 | mc_out | KILLED | assertion `a_no_underflow` of an output queue |
+| M58 | mc_out | EQUIVALENT | survived mc_smoke (large), eqy (SAT) |
+| M59 | mc_regs | KILLED | `FAIL_ID.VALID` set after reset |
+| M60 | mc_regs | KILLED | `cmd_ready_o` high with `CTRL.ENABLE` clear |

@@ -374,115 +374,151 @@ The engine
 ``make synth-mc`` synthesizes the engine's two builds, ``pdl_mc_small`` and
 ``pdl_mc_large``, with the same flow settings, constraints and RAM wrappers as
 the frame store (``syn/synth.sh mc_small`` and ``syn/synth.sh mc_large``). The
-answer queues of the read ports and the filter histories map to register
-files. The timing below has no wire parasitics.
+answer queues of the read ports, the filter histories and the band's block
+rows map to register files. The timing below has no wire parasitics.
+
+The first synthesis of the engine gave 504,890 cells and 67,597 um2 on the
+small build, and the filters and bands held 76% of the cells. Two designs
+were made against the area budget of the engine's closure (at most 40,000 um2
+small, 45,000 um2 large). In the first, every filter product is built from
+shifts and adds of the constant taps (MC6), and the band keeps its block rows
+behind the RAM wrappers in five column banks and cuts each segment from the
+blocks under it (MC7). The band's 25 arrays were then small enough to stay in
+flops, so the band hardly shrank. In the second, the band's 20 sample-row
+arrays of 12 x 40 bits are placed on register files by the wrapper's
+``Macro`` parameter, and the one-bit error-flag arrays stay in flops.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - ``pdl_mc_small``
-     - ``pdl_mc_large``
+   * - Small build
+     - First synthesis
+     - Constant products, banked rows in flops
+     - Block rows on register files
    * - Cells
      - 504,890
-     - 548,223
-   * - Cell area
+     - 400,069
+     - 289,364
+   * - Flops
+     -
+     - 44,604
+     - 23,804
+   * - Standard-cell area
+     -
+     - 49,572 um2
+     - 34,406 um2
+   * - Area with macros
      - 67,597 um2
-     - 74,785 um2
+     - 55,624 um2
+     - 43,752 um2
    * - Setup WNS at the slow corner
      - +1,280.1 ps
-     - +1,287.9 ps
+     - +722.2 ps
+     - +722.2 ps
    * - Failing endpoints
      - 0
      - 0
-   * - Synthesis time
-     - 11 min
-     - 16 min
+     - 0
 
-Both were run on a machine shared with other runs, so the times are
-indicative.
-
-Per unit (``build/syn/mc_<build>/units.rst``):
+Per unit, small build (``build/syn/mc_small/units.rst``), before the two
+changes and after the second:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells small
-     - Flops small
-     - Cells large
-     - Flops large
-     - Macros large
+     - Cells before
+     - Flops before
+     - Cells after
+     - Flops after
+     - Standard-cell area after
+     - Macros after
    * - ``u_band`` (two)
      - 151,001
      - 23,046
-     - 165,513
-     - 23,046
-     - none
+     - 39,105
+     - 3,296
+     - 4,496 um2
+     - 40 x fakeregfile_32x46 (3,297 um2)
    * - ``u_filt`` (two)
      - 233,965
      - 8,262
-     - 247,615
-     - 8,510
-     - 40 x fakeregfile_32x46
+     - 130,202
+     - 8,140
+     - 14,790 um2
+     - 40 x fakeregfile_32x46 (3,297 um2)
    * - ``u_wp``
      - 59,349
      - 1,932
-     - 58,126
+     - 59,442
      - 1,932
+     - 6,681 um2
      - none
    * - ``u_fetch`` (two)
      - 21,768
      - 3,588
-     - 38,076
-     - 5,240
-     - 24 x fakeregfile_64x64 (12 small)
+     - 21,768
+     - 3,588
+     - 2,906 um2
+     - 12 x fakeregfile_64x64 (2,752 um2)
    * - ``u_cmd``
      - 21,088
      - 3,404
      - 21,088
      - 3,404
+     - 2,943 um2
      - none
    * - ``u_out``
      - 15,957
      - 3,226
      - 15,957
      - 3,226
+     - 2,357 um2
      - none
    * - ``u_regs``
      - 1,558
      - 217
-     - 1,609
+     - 1,558
      - 217
+     - 215 um2
      - none
 
-The worst register-to-register path in both builds runs from the output
-queue's count through the weighting's ready to the enables of the filter's
-vertical window (+1,287.9 ps large). The worst path into each unit has at
-least +1,280 ps, and the named port paths are:
+The small build now has 34,406 um2 of standard cells, and 43,752 um2 with its
+92 register files. Counted with the macros, as the first figure was, it
+misses the 40,000 um2 budget by 3,752 um2 after the two designs, and this is
+listed among the known issues. The filters are now the largest part. Their
+products are constant, but each lane still keeps its registered partial sums
+and the seven-row window of the vertical stage in flops, and the weighting
+unit keeps its general multiplies by the per-command weights.
+
+The worst register-to-register path runs from the filter's spare output
+register to the enables of its vertical window (+722.2 ps). The filter now
+advances every stage on that register's empty flag, so the weighting unit's
+ready loads only the output register. The worst path into each unit and the
+named port paths, small build:
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - Small
-     - Large
+     - Slack
+   * - Into ``u_band`` (worst register path of the band: job queue write from the tail pointer)
+     - +993.7 ps
+   * - Into ``u_fetch`` (the band's tail pointer to an answer queue's count)
+     - +842.8 ps
+   * - Into ``u_wp``
+     - +2,056.4 ps
+   * - Into ``u_regs``
+     - +1,875.5 ps
    * - Command valid and fields to command ready (combinational, through the geometry write hold)
      - +1,306.0 ps
-     - +1,357.3 ps
    * - Output ready into the pipes
      - +1,733.1 ps
-     - +1,733.3 ps
    * - Read port ready into the fetch units
      - +2,111.5 ps
-     - +1,999.9 ps
    * - Read answers into the answer queues
      - +2,084.9 ps
-     - +1,916.8 ps
 
-The engine meets 3.0 ns before placement with more than 1.2 ns to spare, but
-it is far too large for the layout flow on this machine, which manages about
-60,000 cells. The filters (multipliers with taps chosen per job, eight lanes
-of eight taps in both stages) and the bands (block rows in flops, with the
-window selection and edge clamping in front of each segment) hold 76% of the
-cells. This is listed among the known issues.
+The second small-build run took 12 minutes with ``NUM_CORES=3`` on a machine
+shared with two layout runs. The large build was last synthesized before
+both changes (548,223 cells, 74,785 um2, +1,287.9 ps).

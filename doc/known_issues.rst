@@ -27,9 +27,15 @@ Missed figures
    * - Unbounded progress proof for pdl_rc
      - progress checked in simulation only (``make -C formal rc-sim``, seed 7101: longest wait 33 of 40 clocks)
      - Order and the in-flight limit are proved unbounded by k-induction (``make formal``). The progress proof (abc pdr, ``make -C formal rc-open``) was stopped undecided at frame 12 after 6 minutes with the order helpers assumed, and an earlier run without them at frame 24 after 35 minutes.
+   * - Engine area, at most 40,000 um2 small and 45,000 um2 large
+     - small: 43,752 um2 with its 92 register files, 34,406 um2 of standard cells, 289,364 cells (``make synth-mc``, second design); large: not synthesized since the changes
+     - Two designs were made (see the synthesis notes): constant filter products with the band's rows banked in flops (55,624 um2), then the band's rows on register files. Counted with the macros, as the first figure of 67,597 um2 was, the small build is 3,752 um2 over. The filters' partial sums and vertical windows in flops (14,790 um2) and the weighting unit's general multiplies by the per-command weights (6,681 um2) are the largest parts left.
    * - Engine small enough to lay out whole (about 60,000 cells)
-     - 504,890 cells small, 548,223 large (``make synth-mc``)
-     - The two filters (multipliers with per-job taps, eight taps in each of eight lanes in both stages) and the two bands (block rows in flops, window selection and edge clamping per segment) hold 76% of the cells. One synthesis of each build has been run and no reduction has been tried yet.
+     - 289,364 cells small (``make synth-mc``)
+     - The engine is laid out unit by unit (see the layout notes). One filter is about 65,000 cells and the weighting unit 59,442, so neither fits this machine's flow on its own either.
+   * - Unbounded progress proof for the engine
+     - progress checked in simulation only (``make -C formal mc-sim``, seed 7302: longest wait 88 of 128 clocks on an 8x8 picture)
+     - Order, port room, the answer path and bi pairing are proved unbounded by k-induction (``make formal``). Progress within 128 clocks was undecided after two attempts (abc pdr at frame 20, and k-induction to depth 12, each stopped at 20 minutes, ``make -C formal mc-open``). The 128-clock bound is the longest wait seen in simulation plus a margin, not a derived figure.
    * - CI time, about 30 minutes on 8 cores
      - over 45 minutes with the engine's tests, the run not timed to its end (``.ci/run``)
      - The engine's lists, its tests on the frame store and two eqy proofs of mutant rows were added beside the frame store's runs. The nine lines marked long (30.6 of the 58 CPU-minutes of the frame store's top-level runs) now run in ``make test-long``. The new ``make ci`` has not been timed, and the prediction below leaves it over the aim, because most of what remains is model compilation.
@@ -73,16 +79,14 @@ Weaknesses
   answer queues, because each port keeps a short request queue. A held port
   therefore stops its pipe's reads soon after, which is the same end state
   the in-order consumption of blocks reaches later.
-* pdl_mc_filt: the output ready of the weighting unit enables the whole
-  filter pipeline (about 3,000 flops per pipe). Synthesis shows it as the
-  worst register path, still +1,280 ps before placement.
 * pdl_bsch: the read bound of the specification (486 clocks small, 814
   large, to the return) is a worst case in which every bank holds old reads
   for one return lane, and the turn arbiter of a lane is round-robin over the
   banks, not oldest first. ``rd_starve`` sees 39 and 47 clocks at most.
-* pdl_bsch: the read ages and turns have not been synthesized. They add one
-  OR to each lane grant on the scheduler's issue path, which had +1,049.8 ps
-  (small) and +995.1 ps (large) before them (``make synth``).
+* pdl_bsch: with the read ages and turns, the scheduler alone has +451.7 ps
+  at the slow corner before placement and -113.1 ps after detailed placement
+  (``syn/pnr.sh bsch``, see the layout entry below). Neither full build has
+  been synthesized again since the read turns.
 * pdl_bsch: while a bank has old reads, its urgent writes get at most every
   other clock. A bank read as fast as it is written then takes writes at about
   half the rate, so the write port runs at about half a beat per clock in
@@ -188,26 +192,51 @@ Weaknesses
 Not built yet
 -------------
 
-* The engine has not been laid out, and its netlist has not been simulated.
-* The engine has no formal proof yet. Its ordering, credit and lockstep
-  properties run as concurrent assertions in every engine test.
-* ``make coverage`` measures the frame store's RTL only. No line or branch
-  coverage of the engine has been measured.
-* ``make pnr`` as a whole has not been run since the cache data was split
-  into rows of macros (DR29). Its unit layouts pass, but the reduced build has
-  not been synthesized again, nor its gate-level checks run.
-* The lookup bank at the large build's sizes (``syn/pnr.sh rc_bank``, first
-  run, on the RTL before DR29) misses setup on 16 grant outputs in clock tree
-  synthesis, by up to 248.3 ps after repair. These paths run from input to
-  output, and the unit constraints give them more delay at both ends than they
-  see in the block. Its routed figures are not in, and no second run has been
-  made.
+* Of the engine's units, pdl_mc_cmd, pdl_mc_out and pdl_mc_regs are laid out
+  and pass (``syn/pnr.sh mc_<unit>``). pdl_mc_fetch was still routing when
+  this list was written. pdl_mc_band, pdl_mc_filt and pdl_mc_wp have not been
+  run: the band and filter changed in the same landing, and the filter (about
+  65,000 cells) and the weighting unit (59,442) are too large for this
+  machine's flow, so ``make pnr`` fails at those units.
+* The engine's netlist passes the reset check from X in Icarus (on the netlist
+  before the filter and band changes), but no top-level test has run on it:
+  its Verilator model needs more memory than the machine had free beside the
+  layouts.
+* The engine's proofs decide their bounded parts at 20 steps (36 in ``make -C
+  formal mc-open``). No legal command reaches the weighting unit in that
+  depth, so the full beat order, lockstep and draining are checked for legal
+  commands in simulation only (``mc-sim`` and every engine test). The proof
+  harness uses answer queues of 4, below the specification's 32, and one port
+  per pipe.
+* Verilator 5.052 does not count an ``if`` arm inside a function that ends in
+  ``return``, so the clamp arms of ``clamp`` (pdl_mc_cmd) and ``clamp_sample``
+  (pdl_mc_band) show as missed in the engine's coverage, although the
+  fraction tests run them.
+* The lookup bank at the large build's sizes (``syn/pnr.sh rc_bank``) is not
+  laid out after two attempts. The first, on the RTL before DR29, missed setup
+  on 16 grant outputs in clock tree synthesis by up to 248.3 ps after repair.
+  The second, with DR29 and every port delay taken from the unit's clock tree,
+  met setup after detailed placement (+121.3 ps, worst path ``wait_i`` to
+  ``rep_grant_o``), but the detailed placement inside clock tree synthesis
+  found no site for three buffers that the repair put between the macro
+  columns, and the flow stopped there. Best figure: +121.3 ps before the clock
+  tree, not routed. A lower utilization around the 51 macros is the next
+  thing to try.
+* pdl_bsch (small build, ``syn/pnr.sh bsch``, first attempt) synthesizes to
+  126,801 cells, twice what the flow manages on this machine. After detailed
+  placement it misses setup by 113.1 ps (total -18,225.9 ps), on paths from
+  ``bank_on_i`` and a bank's read-queue pointer through the issue choice to a
+  bank's access address. It was in clock tree synthesis when this list was
+  written and has not been routed. No second attempt has been made.
+* ``make pnr`` as a whole has not been run. Its frame store units pass
+  (pdl_loc_lane on the unit constraints as they were before every port delay
+  was taken from the clock tree; it has not been run again since), and the
+  engine's units fail as above.
 * Neither build can go through the layout flow whole, nor can the reduced
   build ``pdl_rfc_layout``. At the smallest configuration its units accept,
   it synthesizes to 225,011 cells (``syn/synth.sh layout``) against the
   40,000 aimed for, after a first configuration of 364,503 cells, so it has
-  not been laid out, nor have pdl_bsch (``syn/config_bsch.mk``, not run),
-  pdl_rc, pdl_pack, pdl_dcmp, pdl_loc_awc and pdl_regs.
+  not been laid out, nor have pdl_rc, pdl_pack, pdl_dcmp, pdl_loc_awc and pdl_regs.
 * Neither full build has been placed, so the synthesis margins have no wire
   delay. The least is the read port's ready, +360.8 ps in the large build
   (``make synth-large``), which goes through a lookup bank's arbiter and back

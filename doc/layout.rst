@@ -236,6 +236,37 @@ port delays taken from the block for these ports and should be made on the RTL
 with the DR29 change, once the machine has the memory for it. Until it passes,
 the lookup bank is not part of ``make pnr``.
 
+The second run is on the RTL with DR29, and ``syn/constraint_unit.sdc`` now
+takes the maximum input delay and both output delays from the same clock pin
+as the minimum input delay, so a path into, out of or through the unit is
+timed against the clock tree as it is in the block. It ran with
+``NUM_CORES=3`` at a load of 12 to 18 on 8 cores. The bank synthesized to
+89,405 cells and 28,376 um2. Global placement took 38 minutes, and its peak
+memory of 1.8 GB was the run's largest. Detailed placement first failed on
+two buffers that the repair had put between the macro columns, with no free
+site within its default reach, so ``syn/config_rc_bank.mk`` lets it move a
+cell twice as far. After detailed placement, with ideal clocks, setup is met
+with +121.3 ps, on the same path from ``wait_i`` to ``rep_grant_o``. Clock
+tree synthesis then stopped, because its own detailed placement, which takes
+no such setting, found no site for three more buffers between the macros.
+This is the best figure after two attempts, and the miss is listed. A third
+run would lower the utilization around the macros.
+
+Bank scheduler
+--------------
+
+The first run of ``syn/pnr.sh bsch`` lays out the scheduler with the small
+build's defaults and the unit constraints. The scheduler synthesizes to
+126,801 cells and 16,522 um2, with 8,796 ports. At 40% utilization the die
+edge has room for 8,444 pins, so ``syn/config_bsch.mk`` sets 30%. Setup has
++451.7 ps after the floorplan, before placement. After detailed placement it
+misses by 113.1 ps (total -18,225.9 ps), on paths from ``bank_on_i`` and from
+a bank's read-queue pointer through the issue choice to a bank's access
+address (``acc_addr_o``). The run was in clock tree synthesis when these
+notes were written, so it has no routed figures, and at twice the cells that
+the flow manages on this machine it may not route here. No second attempt has
+been made.
+
 Reduced build
 -------------
 

@@ -630,14 +630,14 @@ beat is taken, with the engine empty before each command. It has no target.
      - Uni, clocks
      - Bi, clocks
    * - small
-     - 40 to 43
-     - 41
+     - 41 to 43
+     - 41 to 44
    * - large
-     - 39 to 41
      - 40 to 41
+     - 41 to 42
    * - dual
-     - 42 to 48
-     - 42 to 48
+     - 43 to 48
+     - 45 to 49
 
 Known issues
 ------------

@@ -101,7 +101,13 @@ read-port model and on both builds of the frame store.
 
 The specification is `doc/mc_interface.rst`, the design notes
 `doc/mc_microarchitecture.rst`, the tests `doc/mc_test_plan.rst` and
-`doc/mc_integration.rst`.
+`doc/mc_integration.rst`. Like the frame store, the engine is laid out unit
+by unit, because the flow on this machine manages about 60,000 cells and the
+engine has 289,364.
+
+The engine is not yet complete: its area, the layout of its fetch, band,
+filter and weighting units, its progress proof and a top-level test on its
+netlist are open, as listed in `doc/known_issues.rst`.
 
 ## Running the checks
 
@@ -160,11 +166,12 @@ the model's declarations.
 | Slow-corner setup slack at 333 MHz before placement, small build | at least 0 | +529.5 ps, 593,102 cells; read port ready +529.5 ps; synthesis 42 minutes on a shared machine | `make synth-small` |
 | The same, large build | at least 0 | +360.8 ps (read port ready), 1,171,955 cells; cache data address and enables from per-row registers +2,698.0 ps (+175.9 ps before); synthesis 153 minutes on a shared machine | `make synth-large` |
 | Layout at 333 MHz, both corners, units of the small build | routed, no DRC, no negative slack | pdl_cmp: setup +1,395 ps, hold +54.7 ps (slow), +1,713 ps and +40.6 ps (fast); pdl_pwr: +1,103 ps and +71.7 ps (slow), +1,909 ps and +33.5 ps (fast); both routed with 0 DRC; pdl_loc_lane, with its own port constraints (`syn/constraint_unit.sdc`): +1,481 ps and +63.2 ps (slow), +1,633 ps and +32.5 ps (fast), routed with 0 DRC | `make pnr` (`syn/pnr.sh <unit>`) |
-| Layout at 333 MHz, one lookup bank of the large build | routed, no DRC, no negative slack | first run, on the RTL before the per-row data access: 87,966 cells after synthesis; 16 grant outputs miss setup by up to 248.3 ps after repair in clock tree synthesis; not routed (missed) | `syn/pnr.sh rc_bank` |
+| Layout at 333 MHz, one lookup bank of the large build | routed, no DRC, no negative slack | second run: 89,405 cells, +121.3 ps after detailed placement; stopped in clock tree synthesis, where three buffers between the macros found no site; not routed (missed after two attempts) | `syn/pnr.sh rc_bank` |
+| Layout at 333 MHz, bank scheduler of the small build | routed, no DRC, no negative slack | first run: 126,801 cells, -113.1 ps after detailed placement; not routed (missed) | `syn/pnr.sh bsch` |
 | Reduced build `pdl_rfc_layout` | about 40,000 cells, laid out | 225,011 cells, not laid out (missed) | `make pnr` (`syn/synth.sh layout`) |
 | Gate-level checks on the reduced build's netlist | reset from X with every control output known; one top-level test | reset from X passes (3,852 checks); six top-level tests pass | `make pnr` (`dv/gate/run.sh`) |
 | Proofs at small sizes | exactly-once, in-order responses and the gating rule | proved unbounded: read cache order and in-flight limit, scheduler exactly-once delivery, write bound and read bound, power gating rule; undecided and listed: read cache progress; 6 min 44 s alone (9.9 CPU-minutes), 14 minutes beside the tests in `.ci/run`, both before the scheduler's read proof was added (its part alone, `make -C formal -j 2 bsch`, in `doc/formal.rst`) | `make formal` |
-| Mutant table, 30 deliberate one-line test bugs of the frame store and 14 of the engine | all killed, at most 2 waived | frame store: 26 killed, 2 waived as equivalent by argument (M05, M12), 2 gone with their lines (M01, M03); engine: 12 killed, 2 proved equivalent by eqy (M36, M39), so four rows are not killed (listed) | `make mutants` |
+| Mutant table, 30 deliberate one-line test bugs of the frame store and 30 of the engine | all killed, at most 2 waived | frame store: 26 killed, 2 waived as equivalent by argument (M05, M12), 2 gone with their lines (M01, M03); engine: 24 killed, 5 proved equivalent by eqy (M36, M39, M49, M50, M58), 1 gone with its line (M37) | `make mutants` |
 | CI run time (`make ci`) | about 30 minutes on 8 cores | 22.2 minutes and 152 CPU-minutes on 8 cores before the engine's tests joined; with them, a clean-clone run on 8 cores had taken over 45 minutes and was not finished when last timed; a 2-core machine has not been tried (missed) | `.ci/run` |
 
 ### Engine
@@ -173,11 +180,14 @@ the model's declarations.
 |---|---|---|---|
 | Clocks per luma sample with ideal read ports (answer after 8 clocks), every CU size and partition mode, most expensive legal prediction, 65,536 luma samples per mode | at most 0.669, small and large builds | worst 0.503 (CU 8, Nx2N); CU 8 2Nx2N 0.454, 2NxN 0.329; CU 16 0.266 to 0.454; CU 32 0.227 to 0.266; CU 64 0.208 to 0.227; the same on both builds | `make test-mc` (`mc_rate_cu8` to `mc_rate_cu64`) |
 | Every output sample equal to the reference model's | every sample of every test | 109 runs on three builds, every beat compared field by field | `make test-mc` |
-| Command-to-first-beat latency, lone 8x8 command, ideal read ports | stated only | 40 to 43 clocks small, 39 to 41 large, 42 to 48 dual | `make test-mc` (`mc_latency`) |
-| Band of CTU rows 1 to 4 on the smooth bi-predicted trace, driving the frame store | within the 60 pictures per second share | small, 1920x1080 8-bit: 284,617 of 1,315,555 clocks (21.6%), 1.33 lookups per clock; large, 3840x2160 10-bit: 455,377 of 657,777 clocks (69.2%), 1.67 lookups per clock | `make test-int-target` |
+| Command-to-first-beat latency, lone 8x8 command, ideal read ports | stated only | 41 to 44 clocks small, 40 to 42 large, 43 to 49 dual | `make test-mc` (`mc_latency`) |
+| Band of CTU rows 1 to 4 on the smooth bi-predicted trace, driving the frame store | within the 60 pictures per second share | small, 1920x1080 8-bit: 284,617 of 1,315,555 clocks (21.6%), 1.33 lookups per clock; large, 3840x2160 10-bit: 455,377 of 657,777 clocks (69.2%), 1.67 lookups per clock; measured before the filter and band changes | `make test-int-target` |
 | Engine on the frame store: trace, random vectors, reads held at the watermark, a release with reads waiting, two 2-port engines on the small frame store | every sample equal to the model's | all pass on both builds | `make test-int` |
-| Slow-corner setup slack at 333 MHz before placement | at least 0 | small +1,280.1 ps, 504,890 cells; large +1,287.9 ps, 548,223 cells | `make synth-mc` |
-| Engine small enough for the layout flow on this machine | about 60,000 cells | 504,890 and 548,223 cells (missed) | `make synth-mc` |
+| Slow-corner setup slack at 333 MHz before placement | at least 0 | small +722.2 ps; large +1,287.9 ps before the filter and band changes | `make synth-mc` |
+| Engine area | at most 40,000 um2 small, 45,000 um2 large | small 43,752 um2 with 92 register files (34,406 um2 of standard cells), 289,364 cells, from 67,597 um2 and 504,890 cells (missed after two designs); large not synthesized since | `make synth-mc` |
+| Layout at 333 MHz, both corners, units of the small build | routed, no DRC, no negative slack, every unit | pdl_mc_cmd +1,349.5 / +79.0 ps (slow), +1,690.7 / +46.1 ps (fast); pdl_mc_out +1,241.1 / +50.0 ps and +1,553.9 / +48.4 ps; pdl_mc_regs +1,072.5 / +69.1 ps and +1,480.9 / +37.1 ps; all routed with 0 DRC; fetch, band, filter and weighting not laid out (missed) | `make pnr` (`syn/pnr.sh mc_<unit>`) |
+| Line and branch coverage of the engine's RTL from its own tests | at least 90% each, with the test plan's cover points | lines 423 of 427 (99.1%), branches 315 of 319 (98.7%), no exclusions, 412 of 412 bins, measured before the filter and band changes | `make coverage` |
+| Proofs at a small size (2 ports, 64x64 picture) | one last beat per command, in order, port room, no answer dropped, lockstep, progress | proved unbounded: last beat once, ids in order, port room, answers taken and consumed, bi pairing; bounded at 20 steps: full beat order, lockstep, draining; progress undecided (listed) | `make formal` |
 
 Synthesis, layout and the open items are described in `doc/synthesis.rst`,
 `doc/layout.rst` and `doc/known_issues.rst`.
@@ -191,7 +201,13 @@ of a write and a read, its write bound and its read bound (k-induction). The
 read cache's and the scheduler's properties also run as concurrent assertions
 in Verilator simulation harnesses, the scheduler's also with one write
 context; the power manager's proof has none. The read cache's progress is
-undecided and is kept in `make -C formal open`.
+undecided and is kept in `make -C formal open`. For the engine, at a 2-port
+build on a 64x64 picture, it proves one last beat per command with ids in
+command order, the answer queues' room, every answer taken and consumed and
+the pairing of a bi-predicted PU's pipes (k-induction), checks the full beat
+order, lockstep and draining to 20 steps, and runs the same properties in a
+Verilator harness; its progress proof is undecided and kept in `make -C
+formal mc-open`.
 
 ## Other targets
 

@@ -216,5 +216,5 @@ synthesis added MC6 and MC7.
    * - MC7
      - The band kept three rows of 19 blocks in flop arrays, copied a 76-sample line into a register every clock and picked each of the 15 segment samples with a 76-to-1 multiplexer: 151,001 cells and 23,046 flops in the two bands of the small build.
      - medium
-     - The block rows sit behind the RAM wrappers in five banks by block column, so the up to NumPorts/2 blocks taken in a clock land in distinct banks and a segment reads only its sample row of the at most five blocks under it. The segment is cut from those 20 samples with a shift of at most three samples and the edge replication.
+     - The block rows sit behind the RAM wrappers on register files, in five banks by block column, so the up to NumPorts/2 blocks taken in a clock land in distinct banks and a segment reads only its sample row of the at most five blocks under it. The segment is cut from those 20 samples with a shift of at most three samples and the edge replication.
      - the pipe-front unit bench and every engine list on the three builds, with the band's assertions on bank writes, reads and segment span; ``make synth-mc``

@@ -226,8 +226,9 @@ Not built yet
   126,801 cells, twice what the flow manages on this machine. After detailed
   placement it misses setup by 113.1 ps (total -18,225.9 ps), on paths from
   ``bank_on_i`` and a bank's read-queue pointer through the issue choice to a
-  bank's access address. It was in clock tree synthesis when this list was
-  written and has not been routed. No second attempt has been made.
+  bank's access address. Clock tree synthesis and its repair then met setup by
+  +0.4 ps. It was in global routing when this list was written and has not
+  been routed. No second attempt has been made.
 * ``make pnr`` as a whole has not been run. Its frame store units pass
   (pdl_loc_lane on the unit constraints as they were before every port delay
   was taken from the clock tree; it has not been run again since), and the

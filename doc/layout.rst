@@ -262,8 +262,10 @@ edge has room for 8,444 pins, so ``syn/config_bsch.mk`` sets 30%. Setup has
 +451.7 ps after the floorplan, before placement. After detailed placement it
 misses by 113.1 ps (total -18,225.9 ps), on paths from ``bank_on_i`` and from
 a bank's read-queue pointer through the issue choice to a bank's access
-address (``acc_addr_o``). The run was in clock tree synthesis when these
-notes were written, so it has no routed figures, and at twice the cells that
+address (``acc_addr_o``). Clock tree synthesis and its repair then met setup
+by +0.4 ps (793 endpoints had failed before the repair) and fixed 32 hold
+endpoints with 12 buffers. The run was in global routing when these notes
+were written, so it has no routed figures, and at twice the cells that
 the flow manages on this machine it may not route here. No second attempt has
 been made.
 

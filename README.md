@@ -167,7 +167,7 @@ the model's declarations.
 | The same, large build | at least 0 | +360.8 ps (read port ready), 1,171,955 cells; cache data address and enables from per-row registers +2,698.0 ps (+175.9 ps before); synthesis 153 minutes on a shared machine | `make synth-large` |
 | Layout at 333 MHz, both corners, units of the small build | routed, no DRC, no negative slack | pdl_cmp: setup +1,395 ps, hold +54.7 ps (slow), +1,713 ps and +40.6 ps (fast); pdl_pwr: +1,103 ps and +71.7 ps (slow), +1,909 ps and +33.5 ps (fast); both routed with 0 DRC; pdl_loc_lane, with its own port constraints (`syn/constraint_unit.sdc`): +1,481 ps and +63.2 ps (slow), +1,633 ps and +32.5 ps (fast), routed with 0 DRC | `make pnr` (`syn/pnr.sh <unit>`) |
 | Layout at 333 MHz, one lookup bank of the large build | routed, no DRC, no negative slack | second run: 89,405 cells, +121.3 ps after detailed placement; stopped in clock tree synthesis, where three buffers between the macros found no site; not routed (missed after two attempts) | `syn/pnr.sh rc_bank` |
-| Layout at 333 MHz, bank scheduler of the small build | routed, no DRC, no negative slack | first run: 126,801 cells, -113.1 ps after detailed placement; not routed (missed) | `syn/pnr.sh bsch` |
+| Layout at 333 MHz, bank scheduler of the small build | routed, no DRC, no negative slack | first run: 126,801 cells, -113.1 ps after detailed placement, +0.4 ps after clock tree synthesis and repair; not routed (missed) | `syn/pnr.sh bsch` |
 | Reduced build `pdl_rfc_layout` | about 40,000 cells, laid out | 225,011 cells, not laid out (missed) | `make pnr` (`syn/synth.sh layout`) |
 | Gate-level checks on the reduced build's netlist | reset from X with every control output known; one top-level test | reset from X passes (3,852 checks); six top-level tests pass | `make pnr` (`dv/gate/run.sh`) |
 | Proofs at small sizes | exactly-once, in-order responses and the gating rule | proved unbounded: read cache order and in-flight limit, scheduler exactly-once delivery, write bound and read bound, power gating rule; undecided and listed: read cache progress; 6 min 44 s alone (9.9 CPU-minutes), 14 minutes beside the tests in `.ci/run`, both before the scheduler's read proof was added (its part alone, `make -C formal -j 2 bsch`, in `doc/formal.rst`) | `make formal` |

@@ -189,9 +189,12 @@ The other faulted lines do not depend on the configuration.
 ran the 30 engine rows (M31 to M60) with the test in each row. Every base test
 passed, 24 rows were killed, M37 is gone, and M36 and M39 were proved
 equivalent. M49, M50 and M58 survived their tests, as their faults cannot
-change any output, and the run failed on them. After their proofs were added,
-`JOBS=2 mutants/run.sh mc_band mc_out` proved all three equivalent, killed the
-other rows of the two units again and passed.
+change any output, and the run failed on them. Their proofs were then added.
+M58's first proof, with a partition per bit, was stopped after eight minutes.
+With the present proofs the whole command was run again. It killed the same 24
+rows, proved M36, M39, M49, M50 and M58 equivalent and passed, in 823 s of
+wall time. The five proofs took 897 s of process time together, M39 the
+longest at 322 s.
 
 | Row | Unit | Verdict | Caught by |
 |---|---|---|---|

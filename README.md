@@ -118,8 +118,9 @@ make ci
 runs `lint` (Verilator -Wall and slang on both builds), `elab` (Yosys checks for
 latches, combinational loops, undriven and multiply driven nets), `test` (every
 unit testbench and the top-level test lists on both builds, except the lines
-marked long, on models built with line coverage), `coverage` (the 90% line and branch gate and the test plan's
-cover points, from the data of those same runs), `mutants` (the mutant table)
+marked long, on models built with line coverage), `coverage` (the 90% line
+and branch gates and the test plans' cover points of the frame store and the
+engine, from the data of those same runs), `mutants` (the mutant table)
 and `formal` (the SymbiYosys proofs and their simulation runs), and for the
 engine `test-mc` (its unit testbenches, the model's self-test and its test
 lists on the three builds) and `test-int` (the engine on both builds of the

@@ -28,8 +28,8 @@ Missed figures
      - progress checked in simulation only (``make -C formal rc-sim``, seed 7101: longest wait 33 of 40 clocks)
      - Order and the in-flight limit are proved unbounded by k-induction (``make formal``). The progress proof (abc pdr, ``make -C formal rc-open``) was stopped undecided at frame 12 after 6 minutes with the order helpers assumed, and an earlier run without them at frame 24 after 35 minutes.
    * - Engine area, at most 40,000 um2 small and 45,000 um2 large
-     - small: 43,752 um2 with its 92 register files, 34,406 um2 of standard cells, 289,364 cells (``make synth-mc``, second design); large: not synthesized since the changes
-     - Two designs were made (see the synthesis notes): constant filter products with the band's rows banked in flops (55,624 um2), then the band's rows on register files. Counted with the macros, as the first figure of 67,597 um2 was, the small build is 3,752 um2 over. The filters' partial sums and vertical windows in flops (14,790 um2) and the weighting unit's general multiplies by the per-command weights (6,681 um2) are the largest parts left.
+     - small: 43,752 um2 with its 92 register files, 34,406 um2 of standard cells, 289,364 cells (``make synth-mc``, second design); large: 50,367 um2 with its register files, 38,263 um2 of standard cells, 326,046 cells
+     - Two designs were made (see the synthesis notes): constant filter products with the band's rows banked in flops (55,624 um2), then the band's rows on register files. Counted with the macros, as the first figures of 67,597 and 74,785 um2 were, the small build is 3,752 um2 over and the large 5,367 um2. The filters' partial sums and vertical windows in flops (14,790 um2) and the weighting unit's general multiplies by the per-command weights (6,681 um2) are the largest parts left.
    * - Engine small enough to lay out whole (about 60,000 cells)
      - 289,364 cells small (``make synth-mc``)
      - The engine is laid out unit by unit (see the layout notes). One filter is about 65,000 cells and the weighting unit 59,442, so neither fits this machine's flow on its own either.

@@ -520,5 +520,9 @@ named port paths, small build:
      - +2,084.9 ps
 
 The second small-build run took 12 minutes with ``NUM_CORES=3`` on a machine
-shared with two layout runs. The large build was last synthesized before
-both changes (548,223 cells, 74,785 um2, +1,287.9 ps).
+shared with two layout runs. The large build after the second design has
+326,046 cells, 38,263 um2 of standard cells and 50,367 um2 with its
+register files (from 548,223 cells and 74,785 um2), with +598.2 ps on the
+same filter path (23 minutes with ``NUM_CORES=2`` beside the CI run). Its
+band has 44,836 cells, its filters 144,756 and its weighting unit 59,445.
+Counted with the macros it misses the 45,000 um2 budget by 5,367 um2.

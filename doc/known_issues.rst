@@ -192,9 +192,8 @@ Weaknesses
 Not built yet
 -------------
 
-* Of the engine's units, pdl_mc_cmd, pdl_mc_out and pdl_mc_regs are laid out
-  and pass (``syn/pnr.sh mc_<unit>``). pdl_mc_fetch was still routing when
-  this list was written. pdl_mc_band, pdl_mc_filt and pdl_mc_wp have not been
+* Of the engine's units, pdl_mc_cmd, pdl_mc_fetch, pdl_mc_out and pdl_mc_regs
+  are laid out and pass (``syn/pnr.sh mc_<unit>``). pdl_mc_band, pdl_mc_filt and pdl_mc_wp have not been
   run: the band and filter changed in the same landing, and the filter (about
   65,000 cells) and the weighting unit (59,442) are too large for this
   machine's flow, so ``make pnr`` fails at those units.

@@ -637,15 +637,15 @@ The units, with their cells in the synthesis of the whole engine, are:
    * - ``pdl_mc_fetch`` (one of two)
      - 10,884
      - ``syn/pnr.sh mc_fetch``
-     - started, no result yet
+     - yes
    * - ``pdl_mc_band`` (one of two)
-     - 75,501
+     - 19,553 (75,501 before its rows moved to register files)
      - ``syn/pnr.sh mc_band``
-     - no, being changed, and over 60,000 cells
+     - no, not run since its change
    * - ``pdl_mc_filt`` (one of two)
-     - 116,983
+     - 65,101 (116,983 before the constant products)
      - ``syn/pnr.sh mc_filt``
-     - no, being changed, and over 60,000 cells
+     - no, over 60,000 cells
    * - ``pdl_mc_wp``
      - 59,349
      - ``syn/pnr.sh mc_wp``
@@ -771,6 +771,18 @@ the read multiplexer to ``prdata_o``, inside the 600 ps budgets at both ends.
 Its worst hold path is at the fast corner, on an interrupt status bit
 (``irq_status_q``). Detailed routing took 8 minutes and left 311, 9 and 7
 violations after its first three passes and none after the fourth.
+
+``pdl_mc_fetch`` (one fetch unit with its two ports, ``syn/pnr.sh
+mc_fetch``) also passes, in a run started later on the same RTL. It
+synthesized to 10,960 cells and has 13,175 standard cells and 6 register
+files after layout, at 42.4% utilization. Every one of its 12,975 signal nets
+is routed and the router left no violation. Setup has +1,484.4 ps and hold
++49.0 ps at the slow corner, +1,644.3 ps and +18.4 ps at the fast corner,
+with no negative total. Clock tree synthesis fixed 232 hold endpoints with 436
+buffers, most of them at the register files' inputs. Its worst setup path runs
+from a port's answer queue read pointer to a register file, and its worst
+hold path from ``rd_rsp_i`` to ``read_errors_o``. The run took 66 minutes,
+with a peak of 5.7 GB in detailed routing.
 
 Engine gate-level checks
 ------------------------

@@ -186,7 +186,7 @@ the model's declarations.
 | Engine on the frame store: trace, random vectors, reads held at the watermark, a release with reads waiting, two 2-port engines on the small frame store | every sample equal to the model's | all pass on both builds | `make test-int` |
 | Slow-corner setup slack at 333 MHz before placement | at least 0 | small +722.2 ps, large +598.2 ps | `make synth-mc` |
 | Engine area | at most 40,000 um2 small, 45,000 um2 large | small 43,752 um2 with 92 register files (34,406 um2 of standard cells), 289,364 cells, from 67,597 um2 and 504,890 cells; large 50,367 um2 (38,263 um2 of standard cells), 326,046 cells, from 74,785 um2; both missed after two designs | `make synth-mc` |
-| Layout at 333 MHz, both corners, units of the small build | routed, no DRC, no negative slack, every unit | pdl_mc_cmd +1,349.5 / +79.0 ps (slow), +1,690.7 / +46.1 ps (fast); pdl_mc_out +1,241.1 / +50.0 ps and +1,553.9 / +48.4 ps; pdl_mc_regs +1,072.5 / +69.1 ps and +1,480.9 / +37.1 ps; all routed with 0 DRC; fetch, band, filter and weighting not laid out (missed) | `make pnr` (`syn/pnr.sh mc_<unit>`) |
+| Layout at 333 MHz, both corners, units of the small build | routed, no DRC, no negative slack, every unit | pdl_mc_cmd +1,349.5 / +79.0 ps (slow), +1,690.7 / +46.1 ps (fast); pdl_mc_out +1,241.1 / +50.0 ps and +1,553.9 / +48.4 ps; pdl_mc_regs +1,072.5 / +69.1 ps and +1,480.9 / +37.1 ps; pdl_mc_fetch +1,484.4 / +49.0 ps and +1,644.3 / +18.4 ps; all routed with 0 DRC; band, filter and weighting not laid out (missed) | `make pnr` (`syn/pnr.sh mc_<unit>`) |
 | Line and branch coverage of the engine's RTL from its own tests | at least 90% each, with the test plan's cover points | lines 423 of 427 (99.1%), branches 315 of 319 (98.7%), no exclusions, 412 of 412 bins, measured before the filter and band changes | `make coverage` |
 | Proofs at a small size (2 ports, 64x64 picture) | one last beat per command, in order, port room, no answer dropped, lockstep, progress | proved unbounded: last beat once, ids in order, port room, answers taken and consumed, bi pairing; bounded at 20 steps: full beat order, lockstep, draining; progress undecided (listed) | `make formal` |
 

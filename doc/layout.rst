@@ -659,10 +659,11 @@ The units, with their cells in the synthesis of the whole engine, are:
      - ``syn/pnr.sh mc_regs``
      - yes
 
-The band and the filter are being changed, so a layout of the current RTL
-would not stand, and at the sizes above each is over the 60,000 cells the
-flow can take on our machines. The weighting unit was not run because the
-machine was shared with two other layouts and could not spare its memory.
+The band and the filter changed in the same landing as these runs, and the
+band has not been run since. A filter, at about 65,000 cells, is still over
+the 60,000 cells the flow can take on our machines. The weighting unit was
+not run because the machine was shared with two other layouts and could not
+spare its memory. ``make pnr`` therefore fails at these three units.
 
 Engine results
 --------------

@@ -37,7 +37,7 @@ Missed figures
      - progress checked in simulation only (``make -C formal mc-sim``, seed 7302: longest wait 88 of 128 clocks on an 8x8 picture)
      - Order, port room, the answer path and bi pairing are proved unbounded by k-induction (``make formal``). Progress within 128 clocks was undecided after two attempts (abc pdr at frame 20, and k-induction to depth 12, each stopped at 20 minutes, ``make -C formal mc-open``). The 128-clock bound is the longest wait seen in simulation plus a margin, not a derived figure.
    * - CI time, about 30 minutes on 8 cores
-     - over 45 minutes with the engine's tests, the run not timed to its end (``.ci/run``)
+     - 58.3 minutes and 316 CPU-minutes, on 8 cores shared with two layout runs and a synthesis (``.ci/run``, clean clone, passed)
      - The engine's lists, its tests on the frame store and two eqy proofs of mutant rows were added beside the frame store's runs. The nine lines marked long (30.6 of the 58 CPU-minutes of the frame store's top-level runs) now run in ``make test-long``. The new ``make ci`` has not been timed, and the prediction below leaves it over the aim, because most of what remains is model compilation.
 
 Failing tests

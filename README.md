@@ -163,7 +163,7 @@ the model's declarations.
 | Lookups per clock on the smooth trace, cache enabled | reported only | 640x360: 1.52 small, 2.96 large; full-size band: 1.55 small, 2.79 large | `make test` (`rd_trace_smooth`), `make test-long` (`rd_trace_full`) |
 | Write port rate, noisy testsrc2 640x368 | 1 beat per clock | 1.000 small; 0.908 large, which is what the banks allow for that 10-bit content | `make test` (`wr_rate`) |
 | Write port rate, full-range blocks | 1 beat per clock | 0.906 small, 0.731 large (banks allow 0.906 and 0.730) | `make test` (`wr_rate`) |
-| Line and branch coverage of `rtl/`, both builds, unit and top-level tests | at least 90% each | lines 1,196 of 1,196 (100%), branches 940 of 942 (99.8%), 5 exclusions; 99 of 99 cover-point bins | `make coverage` |
+| Line and branch coverage of `rtl/`, both builds, unit and top-level tests | at least 90% each | lines 1,224 of 1,224 (100%), branches 975 of 980 (99.5%), 5 exclusions; 99 of 99 cover-point bins | `make coverage` |
 | Slow-corner setup slack at 333 MHz before placement, small build | at least 0 | +529.5 ps, 593,102 cells; read port ready +529.5 ps; synthesis 42 minutes on a shared machine | `make synth-small` |
 | The same, large build | at least 0 | +360.8 ps (read port ready), 1,171,955 cells; cache data address and enables from per-row registers +2,698.0 ps (+175.9 ps before); synthesis 153 minutes on a shared machine | `make synth-large` |
 | Layout at 333 MHz, both corners, units of the small build | routed, no DRC, no negative slack | pdl_cmp: setup +1,395 ps, hold +54.7 ps (slow), +1,713 ps and +40.6 ps (fast); pdl_pwr: +1,103 ps and +71.7 ps (slow), +1,909 ps and +33.5 ps (fast); both routed with 0 DRC; pdl_loc_lane, with its own port constraints (`syn/constraint_unit.sdc`): +1,481 ps and +63.2 ps (slow), +1,633 ps and +32.5 ps (fast), routed with 0 DRC | `make pnr` (`syn/pnr.sh <unit>`) |
@@ -173,7 +173,7 @@ the model's declarations.
 | Gate-level checks on the reduced build's netlist | reset from X with every control output known; one top-level test | reset from X passes (3,852 checks); six top-level tests pass | `make pnr` (`dv/gate/run.sh`) |
 | Proofs at small sizes | exactly-once, in-order responses and the gating rule | proved unbounded: read cache order and in-flight limit, scheduler exactly-once delivery, write bound and read bound, power gating rule; undecided and listed: read cache progress; 6 min 44 s alone (9.9 CPU-minutes), 14 minutes beside the tests in `.ci/run`, both before the scheduler's read proof was added (its part alone, `make -C formal -j 2 bsch`, in `doc/formal.rst`) | `make formal` |
 | Mutant table, 30 deliberate one-line test bugs of the frame store and 30 of the engine | all killed, at most 2 waived | frame store: 26 killed, 2 waived as equivalent by argument (M05, M12), 2 gone with their lines (M01, M03); engine: 24 killed, 5 proved equivalent by eqy (M36, M39, M49, M50, M58), 1 gone with its line (M37) | `make mutants` |
-| CI run time (`make ci`) | about 30 minutes on 8 cores | 22.2 minutes and 152 CPU-minutes on 8 cores before the engine's tests joined; with them, a clean-clone run on 8 cores had taken over 45 minutes and was not finished when last timed; a 2-core machine has not been tried (missed) | `.ci/run` |
+| CI run time (`make ci`) | about 30 minutes on 8 cores | 58.3 minutes and 316 CPU-minutes on 8 cores shared with two layout runs and a synthesis (clean clone, empty HOME, passed); 22.2 minutes before the engine's tests joined; a 2-core machine has not been tried (missed) | `.ci/run` |
 
 ### Engine
 
@@ -187,7 +187,7 @@ the model's declarations.
 | Slow-corner setup slack at 333 MHz before placement | at least 0 | small +722.2 ps, large +598.2 ps | `make synth-mc` |
 | Engine area | at most 40,000 um2 small, 45,000 um2 large | small 43,752 um2 with 92 register files (34,406 um2 of standard cells), 289,364 cells, from 67,597 um2 and 504,890 cells; large 50,367 um2 (38,263 um2 of standard cells), 326,046 cells, from 74,785 um2; both missed after two designs | `make synth-mc` |
 | Layout at 333 MHz, both corners, units of the small build | routed, no DRC, no negative slack, every unit | pdl_mc_cmd +1,349.5 / +79.0 ps (slow), +1,690.7 / +46.1 ps (fast); pdl_mc_out +1,241.1 / +50.0 ps and +1,553.9 / +48.4 ps; pdl_mc_regs +1,072.5 / +69.1 ps and +1,480.9 / +37.1 ps; pdl_mc_fetch +1,484.4 / +49.0 ps and +1,644.3 / +18.4 ps; all routed with 0 DRC; band, filter and weighting not laid out (missed) | `make pnr` (`syn/pnr.sh mc_<unit>`) |
-| Line and branch coverage of the engine's RTL from its own tests | at least 90% each, with the test plan's cover points | lines 423 of 427 (99.1%), branches 315 of 319 (98.7%), no exclusions, 412 of 412 bins, measured before the filter and band changes | `make coverage` |
+| Line and branch coverage of the engine's RTL from its own tests | at least 90% each, with the test plan's cover points | lines 601 of 605 (99.3%), branches 378 of 382 (99.0%), no exclusions, 412 of 412 bins | `make coverage` |
 | Proofs at a small size (2 ports, 64x64 picture) | one last beat per command, in order, port room, no answer dropped, lockstep, progress | proved unbounded: last beat once, ids in order, port room, answers taken and consumed, bi pairing; bounded at 20 steps: full beat order, lockstep, draining; progress undecided (listed) | `make formal` |
 
 Synthesis, layout and the open items are described in `doc/synthesis.rst`,

@@ -147,9 +147,10 @@ Weaknesses
   contexts 2 and 3, which the two-context build does not have. None of these
   runs is in a CI list; the six tests of ``dv/gate/tests.list`` pass on that
   build's RTL and netlist.
-* CI time on a 2-core machine has not been measured, and ``make ci`` has not
-  been timed since the long lines left it. We predict about 240 CPU-minutes
-  for it, from these parts:
+* CI time on a 2-core machine has not been measured. The last ``.ci/run``
+  used 316 CPU-minutes, which on two busy cores is about 2 hours 38 minutes,
+  over the two-hour limit. Before that run we predicted about 240
+  CPU-minutes, from these parts:
 
   - 152 for the frame store's stages in the last timed ``.ci/run``, before
     the engine's tests joined, less 30.6 for the lines now marked long
